@@ -401,6 +401,7 @@ package lyr_pkg;
     logic [DATA_W-1:0] data;
     logic [KEEP_W-1:0] keep;
     logic              last;
+    logic              drop;       // with last, the packet failed and must not be sent
   } pay_beat_t;
 
   // payload DMA to retransmit
@@ -462,6 +463,7 @@ package lyr_pkg;
     logic [1:0]        wqe_op;
     logic [PSN_W-1:0]  first_psn;
     logic [PSN_W-1:0]  last_psn;
+    logic              done;       // no further Read request follows for this WQE
   } issue_rec_t;
 
   // record input to retransmit
