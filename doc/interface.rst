@@ -1,0 +1,758 @@
+==========================================
+lyr_rnic_tx interface specification
+==========================================
+
+1. Design
+=========
+
+``lyr_rnic_tx`` is the transmit side of a RoCEv2 reliable-connected (RC) transport for 1,024 queue pairs
+(QPs). Software posts work queue entries (WQEs) into per-QP rings in host memory and rings a doorbell through
+the APB port. The block fetches the WQEs, cuts each message into packets of at most the path MTU, reads the
+payload from host memory, builds the Ethernet, IPv4, UDP and InfiniBand transport headers, closes each frame
+with the invariant CRC (ICRC) and sends it to the MAC on an AXI4-Stream port. Acknowledgements arrive as
+parsed records on a second stream port. They retire messages and produce 32-byte completions written to
+completion queues (CQs) in host memory. The same packet path builds ACK and RDMA Read response packets on
+behalf of the responder, on build commands that arrive on the record port.
+
+Header encodings follow the InfiniBand Architecture Specification Volume 1 (chapter 9, Transport Layer) and
+its Annex A17, RoCEv2, as scapy's RoCE layer (``scapy.contrib.roce``) carries them. The WQE and completion
+formats are specific to this block. The packet build itself follows the TX Packet Build chapter of the
+reference documents (sections "Deep walkthrough" and "Scope").
+
+2. Ports
+========
+
+The block has one clock and one reset. All ports are synchronous to ``clk``. The ports are listed in the
+following table.
+
++------------------------+-----+-------+------------------------------------------------------------+
+| Port                   | Dir | Width | Description                                                |
++========================+=====+=======+============================================================+
+| ``clk``                | in  | 1     | core clock, 575 MHz                                        |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``rst_n``              | in  | 1     | asynchronous reset, active low                             |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axi_aw*``          | out | \-    | AXI4 write address: id 6, addr 64, len 8, size 3, burst 2, |
+|                        |     |       | user 32                                                    |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axi_w*``           | out | \-    | AXI4 write data: data 256, strb 32, last                   |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axi_b*``           | in  | \-    | AXI4 write response: id 6, resp 2                          |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axi_ar*``          | out | \-    | AXI4 read address: id 6, addr 64, len 8, size 3, burst 2,  |
+|                        |     |       | user 32                                                    |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axi_r*``           | in  | \-    | AXI4 read data: id 6, data 256, resp 2, last               |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``s_apb_*``            | in  | \-    | APB4 slave: paddr 16, pwdata 32, pstrb 4, pprot 3, psel,   |
+|                        |     |       | penable, pwrite; out prdata 32, pready, pslverr            |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``m_axis_tx_*``        | out | \-    | AXI4-Stream to the MAC: tdata 256, tkeep 32, tlast, tvalid;|
+|                        |     |       | in tready                                                  |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``s_axis_rec_*``       | in  | \-    | AXI4-Stream records: tdata 256, tvalid; out tready         |
++------------------------+-----+-------+------------------------------------------------------------+
+| ``irq``                | out | 1     | level, high while any enabled interrupt status bit is set  |
++------------------------+-----+-------+------------------------------------------------------------+
+
+2.1 Host memory master
+----------------------
+
+Every burst is INCR with AxSIZE = 5 (32 bytes). Byte *k* of a beat is ``data[8k+7:8k]``. The block uses the
+IDs and user values in the following table.
+
++-------------------+------------+--------------------+--------------------------------------------+
+| Traffic           | ID         | AxUSER             | Shape                                      |
++===================+============+====================+============================================+
+| payload read      | 0 to 31    | lkey of the SGE or | 1 to 16 beats, never across a 512-byte     |
+|                   | (read tag) | build command      | boundary                                   |
++-------------------+------------+--------------------+--------------------------------------------+
+| WQE fetch         | 32 to 35   | 0                  | 2 to 8 beats, never across a 256-byte      |
+|                   |            |                    | boundary                                   |
++-------------------+------------+--------------------+--------------------------------------------+
+| completion write  | 0          | 0                  | 1 beat, 32 strobes set on one 32-byte half |
++-------------------+------------+--------------------+--------------------------------------------+
+
+Read data may return out of order across IDs and in order within an ID. A read response other than OKAY on
+a payload read is a payload read error (section 9.5). Responses on WQE fetches and write responses are not
+checked. No burst crosses a 4 KB boundary.
+
+2.2 Frame output
+----------------
+
+Each frame runs from the Ethernet destination address through the ICRC, with no preamble and no FCS. Frame
+byte 0 is on lane 0 (``tdata[7:0]``) of the first beat, every beat but the last is full, and the last beat has
+``tkeep`` contiguous from lane 0. Once ``tvalid`` is asserted for the first beat of a frame it stays asserted,
+with ``tdata``, ``tkeep`` and ``tlast`` stable while ``tready`` is low, until the beat with ``tlast`` is
+accepted. The MAC may hold ``tready`` low for any time.
+
+2.3 Record input
+----------------
+
+One record is one transfer of 256 bits. A record is accepted when both ``tvalid`` and ``tready`` are high.
+``tready`` is low while the queue that the record's type selects is full (section 7).
+
+3. Clock, reset and power
+=========================
+
+``rst_n`` is asserted asynchronously and released through a two-stage synchronizer. While the block is in
+reset, and in the first cycle after the synchronized release, no port accepts a transfer: ``s_apb_pready``,
+``s_axis_rec_tready``, ``m_axi_rready`` and ``m_axi_bready`` are low, and ``m_axis_tx_tvalid``,
+``m_axi_arvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low. A reset discards all state: registers,
+QP contexts as far as software can observe them (a QP must be written before use), WQE buffers, tracking,
+credits and frames in flight. Outstanding AXI transactions must be reset with the block, so the host memory
+model is reset together with it. An APB access and a record offered in the first cycle after the release
+are accepted one cycle later.
+
+Every unit has its own clock gate, enabled by its input valids and its own pending work. With all QPs idle,
+no timer armed and no record arriving, every unit clock enable and every RAM enable is low within 16 cycles.
+
+4. Host memory formats
+======================
+
+All multi-byte fields in host memory are little-endian.
+
+4.1 Send queue ring
+-------------------
+
+Each QP has a ring of 64-byte slots at a 256-byte aligned base address, of 2^n slots (n from 4 to 15).
+Software writes WQEs at the producer index and writes the new producer index to DOORBELL. Indices are
+free-running 16-bit slot counts, and slot *i* is at ``base + 64 * (i mod size)``. A WQE occupies 1 to 4
+consecutive slots, which may wrap around the ring end. Software must not write a slot that has not
+completed, and must not post more than ``size`` slots ahead of the oldest uncompleted WQE.
+
+4.2 WQE
+-------
+
+The first slot of a WQE starts with a 16-byte control segment and a 16-byte remote segment, shown in the
+following table. The remaining 32 bytes of the first slot and all 64 bytes of each extension slot are data.
+
++--------+------+---------------+------------------------------------------------------------------+
+| Byte   | Size | Field         | Meaning                                                          |
++========+======+===============+==================================================================+
+| 0      | 1    | opcode        | 0 Send, 1 RDMA Write, 2 RDMA Read; other values are sent as Send |
++--------+------+---------------+------------------------------------------------------------------+
+| 1      | 1    | flags         | bit 0 INLINE, bit 1 SOLICITED; other bits ignored                |
++--------+------+---------------+------------------------------------------------------------------+
+| 2      | 1    | slot_count    | 1 to 4 (0 is taken as 1)                                         |
++--------+------+---------------+------------------------------------------------------------------+
+| 3      | 1    | sge_count     | 0 to 14, ignored when INLINE is set                              |
++--------+------+---------------+------------------------------------------------------------------+
+| 4      | 4    | length        | message length in bytes                                          |
++--------+------+---------------+------------------------------------------------------------------+
+| 8      | 8    | wr_id         | for software, not read by the block                              |
++--------+------+---------------+------------------------------------------------------------------+
+| 16     | 8    | remote_addr   | remote virtual address (Write, Read)                             |
++--------+------+---------------+------------------------------------------------------------------+
+| 24     | 4    | rkey          | remote key, forwarded unresolved                                 |
++--------+------+---------------+------------------------------------------------------------------+
+| 28     | 4    | reserved      |                                                                  |
++--------+------+---------------+------------------------------------------------------------------+
+| 32     | \-   | data          | SGEs, or inline payload                                          |
++--------+------+---------------+------------------------------------------------------------------+
+
+The data area is WQE bytes 32 to ``64 * slot_count - 1``. SGE *k* is at WQE byte ``32 + 16k`` and holds an
+8-byte address, a 4-byte length and a 4-byte lkey. With INLINE set, the payload is WQE bytes 32 to
+``32 + length - 1``, and length must be at most 224 and at most ``64 * slot_count - 32``. Otherwise the
+payload is the concatenation of the SGEs, whose lengths must add up to the message length. SGEs of length 0
+are skipped. SGE addresses have no alignment requirement, and an SGE may cross any 4 KB boundary. For a Read
+the SGEs name where the response data will be written by the receive side, and the block does not read them.
+
+4.3 Completion
+--------------
+
+Every WQE produces exactly one 32-byte completion queue entry (CQE), in the CQ named by its QP's context,
+with the fields in the following table. Bytes not listed are written as zero.
+
++--------+------+----------+-----------------------------------------------------------------------+
+| Byte   | Size | Field    | Meaning                                                               |
++========+======+==========+=======================================================================+
+| 0      | 2    | wqe_idx  | ring index of the WQE's first slot                                    |
++--------+------+----------+-----------------------------------------------------------------------+
+| 2      | 2    | qpn      | local QP number                                                       |
++--------+------+----------+-----------------------------------------------------------------------+
+| 4      | 1    | opcode   | WQE opcode (0, 1 or 2)                                                |
++--------+------+----------+-----------------------------------------------------------------------+
+| 5      | 1    | status   | completion status, table below                                        |
++--------+------+----------+-----------------------------------------------------------------------+
+| 6      | 1    | syndrome | AETH syndrome of the NAK that caused an error, else 0                 |
++--------+------+----------+-----------------------------------------------------------------------+
+| 31     | 1    | phase    | bit 7: 1 on the first pass over the CQ ring, 0 on the second, and so  |
+|        |      |          | on alternately                                                        |
++--------+------+----------+-----------------------------------------------------------------------+
+
+The status codes are listed in the following table.
+
++------+-----------------------+--------------------------------------------------------------------+
+| Code | Name                  | Cause                                                              |
++======+=======================+====================================================================+
+| 0    | SUCCESS               | message acknowledged (Read: last response received)                |
++------+-----------------------+--------------------------------------------------------------------+
+| 1    | LOCAL_ACCESS_ERROR    | a payload read of this WQE returned an error                       |
++------+-----------------------+--------------------------------------------------------------------+
+| 2    | REMOTE_ACCESS_ERROR   | NAK remote access error on this WQE                                |
++------+-----------------------+--------------------------------------------------------------------+
+| 3    | REMOTE_INVALID_REQ    | NAK invalid request on this WQE                                    |
++------+-----------------------+--------------------------------------------------------------------+
+| 4    | REMOTE_OP_ERROR       | NAK remote operational error on this WQE                           |
++------+-----------------------+--------------------------------------------------------------------+
+| 5    | RETRY_EXCEEDED        | retry count exhausted on this WQE                                  |
++------+-----------------------+--------------------------------------------------------------------+
+| 6    | RNR_RETRY_EXCEEDED    | RNR retry count exhausted on this WQE                              |
++------+-----------------------+--------------------------------------------------------------------+
+| 7    | FLUSHED               | the QP was in error when this WQE would have been sent or completed|
++------+-----------------------+--------------------------------------------------------------------+
+
+4.4 Completion queue
+--------------------
+
+A CQ is a ring of 2^n CQEs (n from 4 to 16) at a 32-byte aligned base. The block writes CQE *i* at
+``base + 32 * (i mod size)`` with the producer index PI, and software reports what it consumed by writing
+the consumer index CI. Both are 16-bit free-running counts. The CQ is full when ``PI - CI`` (mod 2^16)
+equals its size. A completion for a full CQ waits, and while it waits no later completion is written,
+no acknowledgement record is processed and, once the issue record queue fills, no packet is issued
+(STATUS.CQ_STALL is set).
+
+5. Registers
+============
+
+The APB port decodes byte addresses of 32-bit registers. An access completes with ``pready`` in its access
+phase, or after wait states where stated. ``pstrb`` is ignored (every write writes the whole register) and
+``pprot`` is ignored. Addresses from 0x0000 to 0x13FF that the map does not name read as zero and ignore
+writes. An access at 0x1400 or above completes with ``pslverr`` and has no effect. The registers are listed
+in the following table.
+
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| Address         | Name             | Access | Reset     | Fields                                       |
++=================+==================+========+===========+==============================================+
+| 0x0000          | ID               | RO     | 4C595254  | block identifier                             |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0004          | VERSION          | RO     | 00010000  | major [31:16], minor [15:0]                  |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0008          | CTRL             | RW     | 0         | [0] ENABLE, the scheduler grants packets     |
+|                 |                  |        |           | only while set                               |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x000C          | STATUS           | RO     | 0         | [0] CQ_STALL, [1] QP_CMD_BUSY                |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0010          | SRC_MAC_LO       | RW     | 0         | source MAC [31:0]                            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0014          | SRC_MAC_HI       | RW     | 0         | source MAC [47:32] in [15:0]                 |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0018          | IP_TTL           | RW     | 0x40      | [7:0] IPv4 TTL                               |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x001C          | TICK_PRESCALE    | RW     | 589       | [15:0] clock cycles per timer tick           |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0020          | CREDIT_FREE      | RO     | 4096      | [12:0] free PSN credits                      |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0024          | RSP_FREE         | RO     | 64        | [6:0] free build command entries             |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0028          | INT_STATUS       | W1C    | 0         | [0] CQ stall seen, [1] record dropped        |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x002C          | INT_ENABLE       | RW     | 0         | same bits as INT_STATUS                      |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0030          | DOORBELL         | WO     | \-        | [15:0] producer index, [25:16] QP            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0040          | QP_CMD           | WO     | \-        | [9:0] QP, [19:16] command, [26:24] new state |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0044          | QP_CMD_STATUS    | RO     | 0         | [0] busy                                     |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0080 + 4k     | QP_DATA0..15     | RW     | 0         | QP context image, QP_DATAk = bits            |
+|                 |                  |        |           | [32k+31:32k]                                 |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0100          | CNT_FRAMES       | RO     | 0         | frames sent                                  |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0104          | CNT_QPC_ACCESS   | RO     | 0         | QP context RAM accesses                      |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0108          | CNT_REC_DROP     | RO     | 0         | records dropped for an unknown type          |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x1000 + 32n    | CQn_BASE_LO      | RW     | 0         | CQ n base [31:0], n from 0 to 31             |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x1004 + 32n    | CQn_BASE_HI      | RW     | 0         | CQ n base [63:32]                            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x1008 + 32n    | CQn_LOG_SIZE     | RW     | 4         | [4:0] log2 of the CQ size; a write also sets |
+|                 |                  |        |           | PI and CI to 0 and the phase to 1            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x100C + 32n    | CQn_CI           | RW     | 0         | [15:0] consumer index                        |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x1010 + 32n    | CQn_PI           | RO     | 0x10000   | [15:0] producer index, [16] phase            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+
+Counters are 32-bit and wrap. The source MAC is sent with MAC[47:40] as the first byte on the wire.
+
+5.1 Doorbell
+------------
+
+A DOORBELL write names a QP and its new producer index. Doorbells wait in a queue of eight. While the queue
+is full, a DOORBELL write is held in its access phase with ``pready`` low. Doorbells of one QP take effect in
+order, and a doorbell that does not advance the producer index has no effect. Doorbells to several QPs
+coalesce: each QP is fetched while its fetch index is behind its producer index, whatever the number of
+doorbells.
+
+5.2 QP commands
+---------------
+
+A QP command is started by writing QP_CMD and runs while QP_CMD_STATUS.busy is set. A QP_CMD write while a
+command is busy completes with ``pslverr`` and is ignored, as is a command code other than those in the
+following table.
+
++------+---------+---------------------------------------------------------------------------------+
+| Code | Command | Action                                                                          |
++======+=========+=================================================================================+
+| 1    | WRITE   | Writes QP_DATA0..15 as the QP's whole context. The send state is set from the   |
+|      |         | image's ``psn`` and ``wqe_idx``, with message offset, SGE index and SGE offset  |
+|      |         | zero. The ring producer, fetch and head indices are set to ``wqe_idx``, the QP's|
+|      |         | buffered slots are dropped, and the scheduler and retransmit tables are set from|
+|      |         | the image. ``ip_csum_part`` is computed by the block and the image's value is   |
+|      |         | ignored.                                                                        |
++------+---------+---------------------------------------------------------------------------------+
+| 2    | READ    | Reads the QP's context into QP_DATA0..15.                                       |
++------+---------+---------------------------------------------------------------------------------+
+| 3    | MODIFY  | Sets the QP state to QP_CMD[26:24].                                             |
++------+---------+---------------------------------------------------------------------------------+
+
+A command holds the QP: the scheduler stops granting it and the command waits until packets already granted
+have passed check-in. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to
+bring a QP up. A QP sends only in RTS.
+
+6. QP context
+=============
+
+The QP context is a 512-bit word, read and written as QP_DATA0..15. Bit 0 is QP_DATA0 bit 0. The fields are
+listed in the following table.
+
++-----------+------+-----------------+----------------------------------------------------------------+
+| Bits      | Size | Field           | Meaning                                                        |
++===========+======+=================+================================================================+
+| 2:0       | 3    | state           | 0 RESET, 1 INIT, 2 RTR, 3 RTS, 6 ERROR                         |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 5:3       | 3    | pmtu            | 1 = 256, 2 = 512, 3 = 1024, 4 = 2048, 5 = 4096 bytes           |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 29:6      | 24   | dest_qpn        | destination QP number                                          |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 45:30     | 16   | pkey            | partition key                                                  |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 93:46     | 48   | dst_mac         | destination MAC, [47:40] first on the wire                     |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 125:94    | 32   | src_ip          | IPv4 source, [31:24] first on the wire                         |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 157:126   | 32   | dst_ip          | IPv4 destination                                               |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 173:158   | 16   | udp_sport       | UDP source port                                                |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 181:174   | 8    | tos             | IPv4 TOS (DSCP and ECN)                                        |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 185:182   | 4    | weight          | scheduling weight minus one (1 to 16)                          |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 190:186   | 5    | cqn             | completion queue, 0 to 31                                      |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 246:191   | 56   | ring_base       | send queue ring address bits [63:8]                            |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 250:247   | 4    | ring_log_size   | log2 of the ring size in slots, 4 to 15                        |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 255:251   | 5    | timeout         | local ACK timeout code                                         |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 258:256   | 3    | retry_cnt       | transport retry count                                          |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 261:259   | 3    | rnr_retry       | RNR retry count, 7 is unlimited                                |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 266:262   | 5    | max_rd          | outstanding Read request limit, 1 to 16, 0 is 16               |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 282:267   | 16   | ip_csum_part    | computed by the block (section 8.2)                            |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 403:283   | 121  | reserved        | written as zero                                                |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 435:404   | 32   | sge_ofs         | send state: offset in the current SGE                          |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 439:436   | 4    | sge_idx         | send state: current SGE                                        |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 471:440   | 32   | msg_ofs         | send state: bytes of the head message already sent             |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 487:472   | 16   | wqe_idx         | send state: ring index of the head WQE                         |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 511:488   | 24   | psn             | send state: next PSN to send                                   |
++-----------+------+-----------------+----------------------------------------------------------------+
+
+Only the block advances the send state. A READ returns the send state as of the QP's last check-in.
+
+7. Records
+==========
+
+Records share one 256-bit layout, listed in the following table. A field that a type does not use is
+ignored.
+
++--------+------+-------------+-------------------------------------------------------------------+
+| Byte   | Size | Field       | Use                                                               |
++========+======+=============+===================================================================+
+| 0      | 1    | rtype       | record type, table below                                          |
++--------+------+-------------+-------------------------------------------------------------------+
+| 1      | 1    | syndrome    | AETH syndrome                                                     |
++--------+------+-------------+-------------------------------------------------------------------+
+| 2      | 2    | qpn         | local QP number, bits [9:0]                                       |
++--------+------+-------------+-------------------------------------------------------------------+
+| 4      | 3    | psn         | PSN                                                               |
++--------+------+-------------+-------------------------------------------------------------------+
+| 8      | 3    | msn         | MSN                                                               |
++--------+------+-------------+-------------------------------------------------------------------+
+| 12     | 1    | bth_opcode  | BTH opcode of a received Read response                            |
++--------+------+-------------+-------------------------------------------------------------------+
+| 16     | 8    | addr        | local bus address of Read response data                           |
++--------+------+-------------+-------------------------------------------------------------------+
+| 24     | 4    | length      | Read response length in bytes                                     |
++--------+------+-------------+-------------------------------------------------------------------+
+| 28     | 4    | lkey        | lkey for the Read response data reads                             |
++--------+------+-------------+-------------------------------------------------------------------+
+
+The record types are listed in the following table. Records of any other type are dropped and counted in
+CNT_REC_DROP.
+
++------+-----------+----------------------------------------------------------------------------------+
+| Type | Name      | Meaning                                                                          |
++======+===========+==================================================================================+
+| 1    | ACK       | an ACK or NAK was received for this QP: syndrome and PSN from its AETH and BTH   |
++------+-----------+----------------------------------------------------------------------------------+
+| 2    | READ_RSP  | a Read response packet was received: PSN, bth_opcode, and the syndrome when it   |
+|      |           | carried an AETH                                                                  |
++------+-----------+----------------------------------------------------------------------------------+
+| 3    | BUILD_ACK | send an ACK with this PSN, MSN and syndrome                                      |
++------+-----------+----------------------------------------------------------------------------------+
+| 4    | BUILD_RD  | send a Read response of ``max(1, ceil(length / MTU))`` packets                   |
++------+-----------+----------------------------------------------------------------------------------+
+
+ACK and READ_RSP records go to a queue of the retransmit unit, and build commands to a 64-entry response
+queue. A record waits (``tready`` low) while its queue is full. The record source must keep at most 64
+build commands outstanding, counted from acceptance until their last packet has left the block. RSP_FREE
+reads the free entries. With that rule, build commands never stall ACK records.
+
+8. Packets
+==========
+
+8.1 Frame layout
+----------------
+
+Every frame is Ethernet II, IPv4 without options, UDP and the InfiniBand base transport header (BTH),
+followed by at most one extended header, the payload, PadCnt zero bytes and the 4-byte ICRC. The fields are
+listed in the following table, with byte offsets in the frame and values in network byte order.
+
++--------+------+----------------+----------------------------------------------------------------+
+| Offset | Size | Field          | Value                                                          |
++========+======+================+================================================================+
+| 0      | 6    | destination    | context dst_mac                                                |
++--------+------+----------------+----------------------------------------------------------------+
+| 6      | 6    | source         | SRC_MAC                                                        |
++--------+------+----------------+----------------------------------------------------------------+
+| 12     | 2    | EtherType      | 0x0800                                                         |
++--------+------+----------------+----------------------------------------------------------------+
+| 14     | 1    | version, IHL   | 0x45                                                           |
++--------+------+----------------+----------------------------------------------------------------+
+| 15     | 1    | TOS            | context tos                                                    |
++--------+------+----------------+----------------------------------------------------------------+
+| 16     | 2    | total length   | frame length minus 14                                          |
++--------+------+----------------+----------------------------------------------------------------+
+| 18     | 2    | identification | 0                                                              |
++--------+------+----------------+----------------------------------------------------------------+
+| 20     | 2    | flags, offset  | 0x4000 (DF)                                                    |
++--------+------+----------------+----------------------------------------------------------------+
+| 22     | 1    | TTL            | IP_TTL                                                         |
++--------+------+----------------+----------------------------------------------------------------+
+| 23     | 1    | protocol       | 17                                                             |
++--------+------+----------------+----------------------------------------------------------------+
+| 24     | 2    | checksum       | IPv4 header checksum                                           |
++--------+------+----------------+----------------------------------------------------------------+
+| 26     | 8    | addresses      | context src_ip, dst_ip                                         |
++--------+------+----------------+----------------------------------------------------------------+
+| 34     | 2    | UDP source     | context udp_sport                                              |
++--------+------+----------------+----------------------------------------------------------------+
+| 36     | 2    | UDP dest       | 4791                                                           |
++--------+------+----------------+----------------------------------------------------------------+
+| 38     | 2    | UDP length     | frame length minus 34                                          |
++--------+------+----------------+----------------------------------------------------------------+
+| 40     | 2    | UDP checksum   | 0                                                              |
++--------+------+----------------+----------------------------------------------------------------+
+| 42     | 1    | BTH opcode     | table in section 8.3                                           |
++--------+------+----------------+----------------------------------------------------------------+
+| 43     | 1    | SE, M, Pad,    | SE in bit 7, MigReq 1 in bit 6, PadCnt in bits 5:4, TVer 0     |
+|        |      | TVer           |                                                                |
++--------+------+----------------+----------------------------------------------------------------+
+| 44     | 2    | P_Key          | context pkey                                                   |
++--------+------+----------------+----------------------------------------------------------------+
+| 46     | 1    | FECN, BECN,    | 0                                                              |
+|        |      | reserved       |                                                                |
++--------+------+----------------+----------------------------------------------------------------+
+| 47     | 3    | DestQP         | context dest_qpn                                               |
++--------+------+----------------+----------------------------------------------------------------+
+| 50     | 1    | AckReq         | AckReq in bit 7, reserved 0                                    |
++--------+------+----------------+----------------------------------------------------------------+
+| 51     | 3    | PSN            | packet sequence number                                         |
++--------+------+----------------+----------------------------------------------------------------+
+| 54     | 16   | RETH           | virtual address (8), rkey (4), DMA length (4), when present    |
++--------+------+----------------+----------------------------------------------------------------+
+| 54     | 4    | AETH           | syndrome (1), MSN (3), when present                            |
++--------+------+----------------+----------------------------------------------------------------+
+
+The header is 54 bytes with the BTH only, 58 with an AETH and 70 with a RETH. The payload follows the header,
+then PadCnt zero bytes, where ``PadCnt = (4 - payload length mod 4) mod 4``, then the ICRC.
+
+8.2 IPv4 checksum
+-----------------
+
+The IPv4 header checksum is the ones' complement of the ones' complement sum of the header's 16-bit words,
+as usual. The block keeps ``ip_csum_part``, the folded ones' complement sum of 0x4500 + tos, 0x4000, 0x0011,
+and the four 16-bit halves of src_ip and dst_ip, in the QP context. Each packet adds the TTL in the upper
+byte and the total length.
+
+8.3 Opcodes
+-----------
+
+The BTH opcodes the block sends and the extended headers they carry are listed in the following table (the
+InfiniBand Architecture Specification Volume 1, section 9.2, RC opcodes).
+
++--------+------------------------------+---------+-------------------------------------------------+
+| Opcode | Name                         | Ext.    | Used for                                        |
++========+==============================+=========+=================================================+
+| 0x00   | SEND_FIRST                   | \-      | Send, first of several packets                  |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x01   | SEND_MIDDLE                  | \-      | Send, neither first nor last                    |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x02   | SEND_LAST                    | \-      | Send, last of several packets                   |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x04   | SEND_ONLY                    | \-      | Send of one packet, also zero length            |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x06   | RDMA_WRITE_FIRST             | RETH    | Write, first of several packets                 |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x07   | RDMA_WRITE_MIDDLE            | \-      | Write, neither first nor last                   |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x08   | RDMA_WRITE_LAST              | \-      | Write, last of several packets                  |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x0A   | RDMA_WRITE_ONLY              | RETH    | Write of one packet, also zero length           |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x0C   | RDMA_READ_REQUEST            | RETH    | Read request, no payload                        |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x0D   | RDMA_READ_RESPONSE_FIRST     | AETH    | built Read response, first of several           |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x0E   | RDMA_READ_RESPONSE_MIDDLE    | \-      | built Read response, middle                     |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x0F   | RDMA_READ_RESPONSE_LAST      | AETH    | built Read response, last                       |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x10   | RDMA_READ_RESPONSE_ONLY      | AETH    | built Read response of one packet               |
++--------+------------------------------+---------+-------------------------------------------------+
+| 0x11   | ACKNOWLEDGE                  | AETH    | built ACK                                       |
++--------+------------------------------+---------+-------------------------------------------------+
+
+A RETH carries ``remote_addr`` plus the offset of the request, the WQE's rkey as it is, and the DMA length:
+the whole message length on a Write FIRST or ONLY packet, and the length requested on a Read request.
+
+8.4 Header flags
+----------------
+
+AckReq is set on every LAST and ONLY request packet, on every Read request, and on every request packet
+whose PSN has bits [1:0] equal to 3. The last rule makes the responder acknowledge inside long messages, so
+that credits return before a message ends. SE is set on a Send LAST or ONLY packet whose WQE has the SOLICITED
+flag. Response packets (ACK, Read response) have AckReq and SE clear.
+
+8.5 ICRC
+--------
+
+The ICRC is the CRC-32 of IEEE 802.3 (reflected, initial value 0xFFFFFFFF, final inversion) over eight bytes
+of 0xFF, standing in for the LRH, followed by the frame from byte 14 up to the last pad byte, with these
+bytes replaced by 0xFF: TOS (frame byte 15), TTL (22), header checksum (24, 25), UDP checksum (40, 41) and
+BTH byte 46. The 32-bit result is sent least significant byte first, as scapy's RoCE layer writes it (Annex
+A17, section A17.4.1).
+
+9. Transmit behaviour
+=====================
+
+9.1 Scheduling
+--------------
+
+A QP is eligible for a packet grant when it is in RTS, its head WQE is complete in the WQE buffer, it is not
+held by a command or by recovery, no earlier packet of it is between grant and check-in, CTRL.ENABLE is set,
+and a PSN credit is free. Among eligible QPs the scheduler grants by weighted round robin. In a round each QP
+receives up to its weight (1 to 16) of grants. A QP that has spent its weight waits for the next round. The
+round ends when no QP that has work and is neither held nor blocked remains unspent. QPs that are busy with a
+granted packet still count as unspent in the round, so heavy QPs keep their share. One grant is one packet.
+
+Each QP's packets are issued in PSN order, one at a time, so one QP alone sends one packet per pipeline loop
+(about ten cycles plus one per host read). Packets of different QPs interleave at up to one packet every two
+cycles.
+
+9.2 Segmentation
+----------------
+
+A Send or Write of length L is sent as ``max(1, ceil(L / MTU))`` packets. Every packet but the last carries
+exactly MTU bytes. The packets are numbered with consecutive PSNs from the QP's send PSN, modulo 2^24. A
+zero-length Send or Write is one ONLY packet with no payload. The payload of a packet is the message's bytes
+at its offset, taken from the inline data or from the SGE list in order.
+
+A Read of length L is sent as one or more Read requests. Each request takes one PSN per expected response
+packet, ``max(1, ceil(len / MTU))``, and its PSN is the first of them. A request asks for at most 256
+responses and at most as many as there are free PSN credits when it is built, and never less than one. When a
+request covers less than the remaining length, the next request of the same WQE asks for the rest from the
+following remote address, on a later grant. Every request carries a RETH. The WQE completes once.
+
+Build commands are sent in the order received, interleaved with requests. An ACK is one ACKNOWLEDGE packet
+with the command's PSN, MSN and syndrome. A Read response of length L is ``max(1, ceil(L / MTU))`` packets
+with PSNs from the command's PSN, payload read from ``addr`` with ``lkey`` at the QP's MTU, and an AETH with
+the command's syndrome and MSN on FIRST, LAST and ONLY. Build commands take no PSN credit and do not change
+the QP's send state.
+
+9.3 PSN credits
+---------------
+
+At most 4,096 request PSNs are unacknowledged across all QPs. A PSN credit is taken for every request packet
+and for every expected Read response. Credits return when an ACK or Read response acknowledges PSNs, when a
+rewind discards them, and when a QP enters error or reset. CREDIT_FREE reads the free count.
+
+9.4 Acknowledgement and completion
+----------------------------------
+
+The block tracks each message from its first packet until its last PSN is acknowledged. An ACK record with
+syndrome bits [7:5] equal to 0 and PSN p, where p lies in the window from the QP's oldest unacknowledged PSN
+to its last sent PSN, acknowledges every PSN up to p. Acknowledged messages complete with status SUCCESS, in
+WQE order. A Read completes only when its last response has been reported by a READ_RSP record. A READ_RSP
+record at the expected response PSN acknowledges PSNs up to it like an ACK. ACK and READ_RSP records outside
+the window, and records for a QP not in RTS, are dropped.
+
+Completions of one QP are written in WQE order. Completions of different QPs may interleave. A completion is
+visible in host memory when its write response has returned.
+
+9.5 Payload read errors
+-----------------------
+
+A payload read that returns an error response marks its packet failed. A failed packet is not sent, and
+neither is any later packet of the same QP that is already past the segmenter. The QP is moved to error with
+that packet's WQE as the cause (status LOCAL_ACCESS_ERROR). A failed Read response packet is not sent and
+not reported.
+
+10. Recovery
+============
+
+Recovery changes a QP's send state only while the QP is held: the scheduler stops granting the QP and
+acknowledges the hold once its last granted packet has passed check-in. Packets already past check-in still
+leave the block, ahead of any retransmitted packet, so the wire shows the PSN sequence running on and then
+restarting exactly at the rewind PSN. The actions are listed in the following table.
+
++--------------------------------------+-------------------------------------------------------------+
+| Event                                | Action                                                      |
++======================================+=============================================================+
+| ACK or Read response, PSN p          | retire messages up to p, return credits, restart or stop    |
+|                                      | the ACK timer                                               |
++--------------------------------------+-------------------------------------------------------------+
+| sequence error NAK, PSN p            | acknowledge PSNs before p, decrement the retry count,       |
+|                                      | rewind to p                                                 |
++--------------------------------------+-------------------------------------------------------------+
+| RNR NAK, PSN p, timer code           | acknowledge PSNs before p, decrement the RNR retry count (7 |
+|                                      | is unlimited), drop the QP's buffered WQEs at once, block   |
+|                                      | the QP until the RNR delay expires, then rewind to p        |
++--------------------------------------+-------------------------------------------------------------+
+| remote access, invalid request or    | acknowledge PSNs before p, move the QP to error with the WQE|
+| remote operational error NAK, PSN p  | holding p as the cause                                      |
++--------------------------------------+-------------------------------------------------------------+
+| Read response past the expected PSN  | implied sequence error: as a sequence error NAK at the      |
+|                                      | expected PSN, then ignore later out-of-order responses of   |
+|                                      | that QP until the expected one arrives                      |
++--------------------------------------+-------------------------------------------------------------+
+| local ACK timeout                    | decrement the retry count, rewind to the oldest             |
+|                                      | unacknowledged PSN                                          |
++--------------------------------------+-------------------------------------------------------------+
+| retry count exhausted                | move the QP to error, cause the oldest uncompleted WQE,     |
+|                                      | status RETRY_EXCEEDED (RNR_RETRY_EXCEEDED for RNR)          |
++--------------------------------------+-------------------------------------------------------------+
+| payload read error                   | move the QP to error, cause the failed packet's WQE         |
++--------------------------------------+-------------------------------------------------------------+
+| MODIFY to ERROR                      | move the QP to error with no cause, every WQE flushed       |
++--------------------------------------+-------------------------------------------------------------+
+| MODIFY to RESET                      | discard tracking, indices, slots, credits and timers, with  |
+|                                      | no completions                                              |
++--------------------------------------+-------------------------------------------------------------+
+
+A rewind to PSN p restarts the QP at the message holding p, at offset ``(p - first PSN) * MTU``, and
+re-reads the payload from host memory. A Read rewound into its response range is reissued from p with the
+remote address and length adjusted by the same offset. Moving a QP to error completes each acknowledged WQE
+with SUCCESS, the cause WQE with its status, and every other posted WQE, including those posted later, with
+FLUSHED, each exactly once and in order. The QP stays in error until software writes it again.
+
+The local ACK timeout is 4.096 us times 2^timeout, and the RNR delay follows the RNR timer table of the
+InfiniBand Architecture Specification Volume 1 (section 9.7.5.2.8). A timer fires no earlier than its
+deadline and no later than one scan period after it. A QP may have at most ``max_rd`` Read requests
+outstanding, counting split and reissued requests; a further Read waits until a request's last response
+arrives.
+
+10.1 Status of this section
+---------------------------
+
+The acknowledgement and completion rules of section 9.4 are built. The other events of this section are
+specified here and not yet built: NAKs, READ_RSP records past the expected PSN, timeouts and read errors are
+accepted and have no effect yet, MODIFY to ERROR or RESET only changes the state field, and the ``max_rd``
+limit is not enforced. The README's known issues list them.
+
+11. Ordering and contention
+===========================
+
+The following table states the outcome wherever two requests can meet on one QP, slot, tag or queue.
+
++-----------------------------------------------+---------------------------------------------------+
+| Meeting                                       | Outcome                                           |
++===============================================+===================================================+
+| two doorbells of one QP                       | applied in order; the producer index is the last  |
+|                                               | value written                                     |
++-----------------------------------------------+---------------------------------------------------+
+| doorbell and fetch of the same QP             | the fetch uses the producer index as of its ring  |
+|                                               | table read; a later doorbell fetches again        |
++-----------------------------------------------+---------------------------------------------------+
+| WQE fetches of one QP returning out of order  | slots are linked in ring order at issue; a WQE is |
+|                                               | sent only when all its slots arrived              |
++-----------------------------------------------+---------------------------------------------------+
+| grant and hold of the same QP in one cycle    | the grant is cancelled, the hold is acknowledged  |
+|                                               | after every earlier grant has checked in          |
++-----------------------------------------------+---------------------------------------------------+
+| two packets of one QP                         | never in the pipeline together; the second grant  |
+|                                               | sees the first one's send state and head WQE      |
++-----------------------------------------------+---------------------------------------------------+
+| QP command and traffic on the same QP         | the command waits for its hold acknowledgement    |
++-----------------------------------------------+---------------------------------------------------+
+| packets of different QPs                      | leave in grant order                              |
++-----------------------------------------------+---------------------------------------------------+
+| build commands and request grants             | alternate when both wait; build commands leave in |
+|                                               | the order received                                |
++-----------------------------------------------+---------------------------------------------------+
+| issue record and ACK record of one QP         | every issue record already sent is applied before |
+|                                               | the next ACK record                               |
++-----------------------------------------------+---------------------------------------------------+
+| completions of different QPs                  | order free                                        |
++-----------------------------------------------+---------------------------------------------------+
+| completions of one QP                         | WQE order                                         |
++-----------------------------------------------+---------------------------------------------------+
+| two completions to one CQ                     | consecutive CQE slots in the order produced       |
++-----------------------------------------------+---------------------------------------------------+
+| payload reads returning out of order          | each lands in its own reorder region; a packet is |
+|                                               | sent once all its reads returned                  |
++-----------------------------------------------+---------------------------------------------------+
+| software CI write and a completion to the     | the completion sees the CI before or after the    |
+| same CQ                                       | write; either is correct                          |
++-----------------------------------------------+---------------------------------------------------+
+
+12. Targets
+===========
+
+The block's performance targets are listed in the following table. The README reports the measured figures
+and the make target that measured each one.
+
++----------------------+------------------------------+-----------------------------------------------+
+| Target               | Figure                       | Conditions                                    |
++======================+==============================+===============================================+
+| wire throughput      | at least 97 Gb/s of frame    | 8 QPs posting 4,096-byte Writes at MTU 4,096  |
+|                      | bytes                        | from buffers at random offsets, MAC at        |
+|                      |                              | 100 Gb/s with preamble, IFG and FCS, host     |
+|                      |                              | read latency 1 us with reordering             |
++----------------------+------------------------------+-----------------------------------------------+
+| inline Send latency  | first byte accepted by the   | 64-byte inline Send, WQE already in the       |
+|                      | MAC within 40 cycles of the  | buffer, MAC ready                             |
+|                      | grant                        |                                               |
++----------------------+------------------------------+-----------------------------------------------+
+| QP context accesses  | at most 2 per packet         | CNT_QPC_ACCESS from the end of QP setup, in   |
+|                      |                              | every top-level traffic test                  |
++----------------------+------------------------------+-----------------------------------------------+
+| idle                 | every RAM enable and unit    | all QPs idle after traffic                    |
+|                      | clock enable low within 16   |                                               |
+|                      | cycles                       |                                               |
++----------------------+------------------------------+-----------------------------------------------+
