@@ -1,0 +1,162 @@
+=============================
+lyr_rnic_tx microarchitecture
+=============================
+
+1. Overview
+===========
+
+The block runs on one clock at 575 MHz (1.739 ns) with a 256-bit datapath, which gives 147 Gb/s against a
+100 Gb/s MAC. The spare capacity covers header bubbles, response packets and retransmission. It is built
+from the units in the following table. Each unit has its own clock gate, enabled by its input valids and
+its own pending work.
+
++----------------------------+-------------------------------------+--------------------------------------+
+| Unit                       | Modules                             | Holds                                |
++============================+=====================================+======================================+
+| Registers                  | ``lyr_regs``                        | APB decode, QP commands, CQ table,   |
+|                            |                                     | counters, doorbell queue             |
++----------------------------+-------------------------------------+--------------------------------------+
+| Doorbell and QP scheduler  | ``lyr_sched``                       | per-QP bitmaps, fetch picker, send   |
+|                            |                                     | picker, holds, PSN credits           |
++----------------------------+-------------------------------------+--------------------------------------+
+| WQE prefetch               | ``lyr_wqe_prefetch``                | ring table, WQE fetch, 128-slot      |
+|                            |                                     | buffer, per-QP slot queues           |
++----------------------------+-------------------------------------+--------------------------------------+
+| QP context store           | ``lyr_qpc_store``                   | context RAM, checkout buffer         |
++----------------------------+-------------------------------------+--------------------------------------+
+| Segmenter                  | ``lyr_segmenter``                   | Decide, Walk, check-in, response     |
+|                            |                                     | queue                                |
++----------------------------+-------------------------------------+--------------------------------------+
+| Payload DMA                | ``lyr_payload_dma``                 | read tags, reorder buffer, streamer, |
+|                            |                                     | aligner                              |
++----------------------------+-------------------------------------+--------------------------------------+
+| Header builder             | ``lyr_hdr_builder``                 | header beats, IPv4 checksum          |
++----------------------------+-------------------------------------+--------------------------------------+
+| ICRC and frame closer      | ``lyr_icrc_closer``,                | merge, pad, masked CRC-32, ICRC,     |
+|                            | ``lyr_crc32_d256``                  | frame FIFO, output stream            |
++----------------------------+-------------------------------------+--------------------------------------+
+| Retransmit and completion  | ``lyr_rtx``, ``lyr_cmpl_writer``    | tracking pool, ACK handling,         |
+|                            |                                     | completions                          |
++----------------------------+-------------------------------------+--------------------------------------+
+| Host port and records      | ``lyr_axi_master``,                 | AXI arbitration, record split        |
+|                            | ``lyr_rec_demux``                   |                                      |
++----------------------------+-------------------------------------+--------------------------------------+
+
+Common definitions are in ``lyr_pkg``: the configuration struct ``lyr_cfg_t``, the channel structs between
+units, opcodes and layouts. Units take their channel structs as type parameters. RAMs sit behind
+``lyr_ram_1p`` and ``lyr_ram_1r1w``, which map arrays over 4,096 bits to ASAP7 macros, clock gates behind
+``lyr_clock_gate``, the reset synchronizer behind ``lyr_rst_sync`` and queues behind ``lyr_fifo`` and
+``lyr_skid``.
+
+2. Issue pipeline
+=================
+
+2.1 Posting and prefetch
+------------------------
+
+A doorbell writes the QP's producer index into the ring table. When the producer index is ahead of the fetch
+index, the prefetch unit asks the scheduler to set the QP's fetch-needed bit, so doorbells coalesce into one
+bit per QP. The fetch picker serves those bits round robin. A fetch reads the ring entry, takes up to four
+free slots, links them into the QP's slot queue in ring order and issues one AXI read. A fetch ends at the
+ring end and at each 256-byte boundary, and ring bases are 256-byte aligned, so no burst crosses 4 KB. Each
+slot is marked valid when its data arrives, and a WQE is complete when all its slots are valid, whatever order
+the fetches return in. A QP may hold 16 slots. A fetch for a QP that holds no incomplete head WQE starts only
+while more than four slots are free, so the last four slots can always complete a head WQE that straddles two
+fetches. Each fetch carries the QP's fetch generation, and data returning with an old generation is dropped.
+
+2.2 Scheduling
+--------------
+
+The scheduler keeps has-work, held (one bitmap per owner), busy, blocked and spent bitmaps of 1,024 bits in
+flops. The send picker is a pipelined find-next-set with weighted round robin on top. The weights and round
+credits sit in a small RAM that is read only for granted QPs, so idle QPs cost no RAM access and toggle no
+flop. The round ends when no QP that has work and is neither held nor blocked is unspent. Busy QPs count as
+unspent, which keeps the shares at the weights when the heavy QPs are all in the pipeline. The last picker
+stage sets busy and rechecks held and blocked in the same cycle, so a hold can never be passed by a grant that
+was already in the picker. A grant takes one PSN credit.
+
+2.3 Checkout, Decide, Walk and check-in
+---------------------------------------
+
+For each grant the segmenter checks the QP's context out of the QP context store and asks the prefetch unit
+for the head WQE, in parallel. Decide computes the packet from the send state: opcode, payload length, PSN,
+extended header, AckReq, pad and the next send state. Walk cuts the payload into host reads at SGE ends and
+at 512-byte host address boundaries, so no read is longer than 16 beats and the reads of one SGE meet on beat
+boundaries. Inline payload is copied from the WQE into the inline FIFO of the payload DMA. The header
+descriptor goes to the header builder and, for the first packet of a message, an issue record goes to the
+retransmit unit. Check-in writes the new send state back. If the packet ended its WQE, the head is released to
+the prefetch unit, which clears busy in the same cycle as it updates has-work. Otherwise the segmenter clears
+busy itself.
+
+The busy interlock keeps the send state free of forwarding inside the segmenter. One QP alone issues one
+packet per loop, and other QPs fill the gaps at up to one packet every two cycles.
+
+A Read request takes one credit per expected response. Beyond the credit taken at grant it asks the scheduler
+for what is free, up to 256 responses, and cuts its length to match. Nothing between checkout and check-in
+waits on the acknowledgement path.
+
+3. Packet path
+==============
+
+3.1 Payload DMA
+---------------
+
+The payload DMA has 32 read tags and a 24 KB reorder buffer of 48 regions of 512 bytes. Regions are
+allocated in packet order and freed as the streamer drains them, so the allocation is a pair of counters.
+Reads return out of order by ID and are written to their region. A packet is released to the streamer only
+when all its reads have returned, so a frame never waits for the host in the middle. The aligner rotates each
+read's bytes from its host lane to its frame lane.
+
+3.2 Header builder and closer
+-----------------------------
+
+The header builder produces two or three header beats per packet from its descriptor. The IPv4 checksum
+adds the TTL and total length to the partial sum stored in the QP context. The closer merges the last
+header beat with the first payload beat, appends the pad, runs the CRC-32 at 256 bits per cycle with the
+mask applied in-line, and appends the ICRC. Every field is final before the closer, so the ICRC is computed
+once in a single pass. An incremental CRC per field would need the header builder and payload path to agree on
+byte positions and a combine step per field, with no gain in latency. Frames pass through a 64-beat frame
+FIFO. A frame starts once the FIFO holds the whole frame or one beat more than the streamer's bubble count,
+which the walk computes, so ``tvalid`` never drops inside a frame.
+
+4. Acknowledgement and completion
+=================================
+
+The retransmit unit keeps one tracking entry per message in a pool of 5,120 entries linked per QP, with the
+links in a RAM of their own so that an append costs one entry write, one free-list read and one link write.
+There are 4,096 credits and at most one partly acknowledged message per QP, so 5,120 entries are always
+enough. Issue records are applied before the next ACK record. An ACK retires every entry whose last PSN it
+covers, one per cycle, and each retired entry becomes a completion. A Read retires only when its last
+response has been reported. The completion writer writes CQEs in order per QP with AWID 0.
+
+5. Memories
+===========
+
+The memories and their macro mapping are listed in the following table.
+
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Memory              | Unit              | Words x bits   | Ports | ASAP7 macros                    |
++=====================+===================+================+=======+=================================+
+| QP context          | QP context store  | 1,024 x 512    | 1     | 8 x fakeram7_256x256            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| WQE buffer          | WQE prefetch      | 256 x 256      | 1R1W  | 8 x fakeregfile_128x64          |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Ring table          | WQE prefetch      | 1,024 x 128    | 1     | 4 x fakeram_256x128             |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Reorder buffer      | Payload DMA       | 768 x 256      | 1R1W  | 24 x fakeregfile_128x64         |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Frame FIFO          | Closer            | 64 x 289       | 1R1W  | 5 x fakeregfile_64x64           |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Response queue      | Segmenter         | 64 x 256       | 1R1W  | 4 x fakeregfile_64x64           |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Retransmit QP table | Retransmit        | 1,024 x 256    | 1     | 4 x fakeram7_256x256            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Tracking pool       | Retransmit        | 5,120 x 78     | 1     | 6 x fakeram7_2048x39            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Tracking links      | Retransmit        | 5,120 x 13     | 1     | 3 x fakeram7_2048x39            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+
+The QP context RAM is single-ported and has no write mask. The checkout buffer holds the current word of
+every checked-out QP (eight entries). A check-in merges the send state into that word and writes it without a
+second read, and any other client's access to a checked-out QP is served from the buffer. A packet costs one
+read and one write of the RAM.

@@ -1,0 +1,190 @@
+=====================
+Design review results
+=====================
+
+1. Method
+=========
+
+The architecture plan was given, with the requirements only, to reviewers who had no part in it. Each
+worked concrete cases through the plan step by step (operations meeting on the same state, full queues,
+errors and resets in mid-operation) and recomputed its budgets. Every finding below was shown with a failing
+case and the plan was fixed before the RTL was written. A second reading of the plan against the
+requirements found the cases C1 to C6, which were entered the same way.
+
+2. Findings
+===========
+
+The findings, their fixes and the test or run that covers each are listed in the following table. Tests are
+named as ``module::test`` under ``dv/``. A finding whose covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - An unaligned 512-byte read (SGE at 0x2_0008, 4 KB) spans 17 beats but its reorder region holds 16,
+       so the 17th beat overwrites the next read's data.
+     - high
+     - Reads are cut at 512-byte host address boundaries as well as at SGE ends, so every read is at most
+       16 beats and reads of one SGE meet on beat boundaries.
+     - ``tests/test_payload::test_sge_offsets``; ``unit/seg``; ``unit/dma``
+   * - R2
+     - A remote access NAK or a modify to error in the middle of a 1 MB Write completes the partly sent WQE
+       from tracking, and the flush completes it again.
+     - high
+     - After an error completions have one source: tracking entries not acknowledged are discarded and the
+       prefetch unit refetches from the oldest uncompleted WQE in flush mode, one flush record per WQE.
+     - not built yet (recovery)
+   * - R3
+     - A 1 MB Read at MTU 256 waits for 4,096 credits at Decide with busy set, and a hold for a NAK waits on
+       busy: hang.
+     - high
+     - Nothing between checkout and check-in waits on the ACK path. One credit is reserved at grant, a Read
+       request takes what is free and is cut to match, and long Reads go out as several requests.
+     - ``tests/test_reads::test_long_read_split``; hold part not built yet
+   * - R4
+     - A QP moved to error or reset keeps its credits, and about ten such errors exhaust the pool.
+     - high
+     - Entering error or reset returns the QP's credits and disarms its timers.
+     - not built yet (recovery)
+   * - R5
+     - A Read at PSN 100 to 103 and a Write at 104. Response 103 is lost and ACK 104 completes the Read.
+     - high
+     - Every Read response is reported. A Read retires only after its last response, and a response or ACK
+       that passes a missing response is an implied sequence error.
+     - ``tests/test_reads::test_lost_read_response`` (no completion part)
+   * - R6
+     - A grant already inside the pipelined picker when a hold is set checks the QP out after the hold is
+       acknowledged.
+     - medium
+     - The last picker stage sets busy and rechecks held in the same cycle.
+     - ``unit/sched::test_hold_offsets``
+   * - R7
+     - A NAK and a software modify hold the same QP, and the first release clears the other's hold.
+     - medium
+     - Held has one bit per owner.
+     - ``unit/sched::test_hold_owners``
+   * - R8
+     - A payload read error names the oldest tracked WQE as the cause instead of the WQE whose read failed.
+     - medium
+     - The failure report carries the failed packet's WQE index.
+     - ``unit/dma`` (report fields); completion part not built yet
+   * - R9
+     - A QP in an RNR wait is moved to error, and the later expiry rewinds a flushed QP.
+     - medium
+     - Error and reset disarm the QP's timers.
+     - not built yet (recovery)
+   * - R10
+     - Counting every QP context access of a test pushes the figure over two per packet.
+     - high
+     - Flush records bypass the QP context, the count starts after QP setup, and recovery events are
+       reported apart.
+     - QP context check in every top-level traffic test (``tb/env.py``)
+   * - R11
+     - Store-and-forward in a 16 KB read buffer limits output to about 77 Gb/s at 1.3 us host latency.
+     - medium
+     - A 24 KB reorder buffer of 48 regions allocated in packet order.
+     - ``tests/test_perf::test_throughput``
+   * - R12
+     - A tracking entry needs 81 bits against a 78-bit word, and an append costs four accesses.
+     - medium
+     - Link pointers move to their own RAM.
+     - ``unit/rtx::test_pool_fill``; ``tests/test_acks::test_many_outstanding``
+   * - R13
+     - The walk computes a read's length with a subtract, a 32-bit minimum and a 64-bit add in one cycle.
+     - medium
+     - The walk takes two cycles per read or prepares per-SGE lengths ahead.
+     - synthesis at 575 MHz (not run yet)
+   * - R14
+     - The frame FIFO is over 4,096 bits but is missing from the memory table.
+     - low
+     - Listed as a 1R1W RAM.
+     - synthesis with macros (not run yet)
+   * - R15
+     - QP 5 alone with W0 and W1 posted is granted again before W0's release is applied, and W0 is sent twice.
+     - high
+     - Busy clears only when the prefetch unit reports the release applied, with the has-work update. The
+       checkout entry serves reads until its write reaches the RAM.
+     - ``tests/test_basic::test_back_to_back_sends``; ``unit/qpc``
+   * - R16
+     - Two fetches of one QP return in reverse order and the second fetch's slot is linked as the head.
+     - high
+     - Slots are linked in ring order at fetch issue and a WQE is complete only when all its slots arrived.
+     - ``unit/prefetch::test_reverse_return``
+   * - R17
+     - A 4 KB Write of one large SGE and twelve 8-byte SGEs starts with 16 beats buffered and runs dry.
+     - high
+     - The walk counts the streamer's bubbles and the frame FIFO starts a frame once it holds the frame or
+       one beat more than that count.
+     - ``tests/test_payload::test_tiny_sges``; ``unit/closer``
+   * - R18
+     - Weights 4 and 1 share 1:1 because the busy interlock hides that a QP spent its round.
+     - medium
+     - A spent bitmap excludes QPs that used their weight until the round ends.
+     - ``unit/sched::test_wrr_shares``; ``tests/test_sched::test_wrr_shares``
+   * - R19
+     - A 128-slot ring at a 4 KB boundary fetches slots 62 to 65 in one burst across 4 KB.
+     - medium
+     - Fetches also end at 256-byte boundaries and ring bases are 256-byte aligned.
+     - ``unit/prefetch::test_ring_sizes``; AXI check in ``tb/env.py``
+   * - R20
+     - An ACK for a message whose issue record is still queued is dropped as out of window.
+     - medium
+     - Pending issue records are applied before the next ACK record.
+     - ``unit/rtx::test_ack_after_issue``
+   * - R21
+     - Pad appended to a 4-byte boundary of the frame is off by two, since the BTH starts at byte 42.
+     - high
+     - PadCnt is minus the payload length modulo 4, from Decide.
+     - ``tests/test_basic::test_payload_lengths``
+   * - R22
+     - A 1 MB Read response command at the head of a full response queue stalls ACK records for about
+       60 us.
+     - medium
+     - A 64-entry response queue, at most 64 outstanding build commands, and responses alternating with
+       grants.
+     - ``tests/test_responses::test_interleaved``
+   * - C1
+     - 4,095 one-packet Sends and the first packet of a long Write fill the 4,096 credits and entries. The
+       Write's ACK returns a credit but frees no entry, the next issue record finds no entry, and nothing can
+       free one.
+     - high
+     - The pool has 5,120 entries (4,096 credits plus one partly acknowledged message per QP).
+     - ``unit/rtx::test_pool_fill``
+   * - C2
+     - With AckReq only on LAST packets, 200 QPs in 1 MB Writes spend every credit with no ACK due, and
+       healthy QPs time out until their retries run out.
+     - high
+     - AckReq is also set on every packet whose PSN ends in binary 11.
+     - ``unit/seg`` (AckReq rule); ``tests/test_basic::test_ackreq``
+   * - C3
+     - One lost response of a long Read causes an implied sequence error for each later stale response, and
+       seven retries go within about 10 us.
+     - high
+     - After an implied sequence error, later out-of-order responses of the QP are dropped without action
+       until the expected one arrives.
+     - not built yet (recovery); rule in the interface specification, section 10
+   * - C4
+     - Nothing limits outstanding Read requests to what the responder accepts, so the 17th of 17 Reads gets
+       an invalid request NAK.
+     - high
+     - A per-QP Read request limit ``max_rd`` in the context, counting split and reissued requests.
+     - not built yet; field and rule in the interface specification
+   * - C5
+     - QPs in an RNR wait keep their WQE slots, the buffer stays at the reserve, and all other QPs stop for
+       the RNR delay.
+     - high
+     - A QP's slots are dropped when its RNR NAK is accepted, and it fetches nothing until the delay ends.
+     - not built yet (recovery); rule in the interface specification, section 10
+   * - C6
+     - Weights 16 and 1: both QPs are busy, no eligible QP is unspent, the round ends and shares come out
+       about 1:1.
+     - medium
+     - The round ends only when no QP that has work and is neither held nor blocked is unspent, busy QPs
+       included.
+     - ``unit/sched::test_wrr_shares``
