@@ -55,9 +55,10 @@ module lyr_fifo #(
 
   // assertions
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> $stable(count) || pop)
-  else $error("lyr_fifo: overflow bookkeeping");
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)))
+  else $error("lyr_fifo: count out of step");
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH))
   else $error("lyr_fifo: count out of range");

@@ -12,6 +12,7 @@ rtl/lyr_segmenter.sv
 rtl/lyr_payload_dma.sv
 rtl/lyr_hdr_builder.sv
 rtl/lyr_icrc_closer.sv
+rtl/lyr_rtx_walk.sv
 rtl/lyr_rtx.sv
 rtl/lyr_cmpl_writer.sv
 rtl/lyr_rec_demux.sv

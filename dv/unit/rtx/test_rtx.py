@@ -1,0 +1,847 @@
+# =============================================================================
+# test_rtx.py : message tracking, retirement and credit return
+# =============================================================================
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+TOPLEVEL = "lyr_rtx"
+SOURCES = [
+    "rtl/lyr_pkg.sv",
+    "rtl/lyr_fifo.sv",
+    "rtl/lyr_ram_1p.sv",
+    "rtl/lyr_rtx_walk.sv",
+    "rtl/lyr_rtx.sv",
+]
+
+# -----------------------------------------------------------------------------
+# Layouts, most significant field first
+# -----------------------------------------------------------------------------
+
+PSN_MOD = 1 << 24
+PERIOD_PS = 1740
+CREDITS = 4096
+POOL = 5120
+
+QPS_INIT = 1
+QPS_RTS = 3
+ISS_MESSAGE = 0
+ISS_READ = 1
+ISS_HOLD_ACK = 2
+WQE_SEND = 0
+WQE_WRITE = 1
+WQE_READ = 2
+
+RTX_CFG = [("qpn", 10), ("cqn", 5), ("pmtu", 3), ("timeout", 5), ("retry_cnt", 3),
+           ("rnr_retry", 3), ("psn", 24), ("state", 3)]
+ISSUE = [("kind", 2), ("qpn", 10), ("wqe_idx", 16), ("slots", 3), ("wqe_op", 2),
+         ("first_psn", 24), ("last_psn", 24), ("done", 1)]
+ACK = [("is_rd_rsp", 1), ("qpn", 10), ("psn", 24), ("syndrome", 8), ("bth_opcode", 8)]
+RD_ERR = [("qpn", 10), ("wqe_idx", 16)]
+CMPL = [("qpn", 10), ("cqn", 5), ("wqe_idx", 16), ("opcode", 8), ("status", 8), ("syndrome", 8)]
+
+
+def pack(layout, **fields):
+    value = 0
+    for name, width in layout:
+        field = fields.get(name, 0)
+        assert 0 <= field < (1 << width), f"{name}={field} does not fit {width} bits"
+        value = (value << width) | field
+    return value
+
+
+def unpack(layout, value):
+    fields = {}
+    for name, width in reversed(layout):
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+def psn_add(psn, count):
+    return (psn + count) % PSN_MOD
+
+
+def psn_diff(later, earlier):
+    return (later - earlier) % PSN_MOD
+
+
+# -----------------------------------------------------------------------------
+# Reference model of the tracking rules
+# -----------------------------------------------------------------------------
+
+
+class Message:
+    def __init__(self, wqe_idx, op, slots, first, last, done):
+        self.wqe_idx = wqe_idx
+        self.op = op
+        self.slots = slots
+        self.first = first
+        self.last = last
+        self.done = done
+
+
+class QpModel:
+    def __init__(self, qpn, cqn, psn, state):
+        self.qpn = qpn
+        self.cqn = cqn
+        self.state = state
+        self.una = psn
+        self.nxt = psn
+        self.messages = deque()
+
+
+class TrackingModel:
+    """Acknowledgement rules of the specification, applied in record order.
+
+    A record with PSN p walks the QP's messages from the oldest. A Send or
+    Write that ends at or before p completes. One that ends after p takes an
+    ACK up to p, and stops a Read response. A Read takes only a response at
+    the expected PSN (the oldest unacknowledged one), which completes it at its
+    last PSN once no further request follows. Anything else reaching a Read is
+    an implied sequence error, which in this step only stops the walk.
+    """
+
+    def __init__(self):
+        self.qps = {}
+        self.credits = 0
+        self.completions = {}
+        self.drops = 0
+        self.naks = 0
+        self.implied = 0
+        self.in_use = 0
+        self.peak = 0
+
+    def config(self, qpn, cqn, psn, state):
+        qp = self.qps.get(qpn)
+        if qp is None or not qp.messages:
+            self.qps[qpn] = QpModel(qpn, cqn, psn, state)
+        else:
+            qp.cqn = cqn
+            qp.state = state
+        self.completions.setdefault(qpn, deque())
+
+    def issue(self, kind, qpn, wqe_idx=0, slots=1, op=0, first=0, last=0, done=1):
+        if kind == ISS_HOLD_ACK:
+            return
+        qp = self.qps[qpn]
+        assert first == qp.nxt, f"QP {qpn}: record starts at {first}, expected {qp.nxt}"
+        if kind == ISS_MESSAGE:
+            qp.messages.append(Message(wqe_idx, op, slots, first, last, done))
+            self.in_use += 1
+            self.peak = max(self.peak, self.in_use)
+        else:
+            tail = qp.messages[-1]
+            assert tail.op == WQE_READ and not tail.done
+            tail.last = last
+            tail.done = done
+        qp.nxt = psn_add(last, 1)
+
+    def ack(self, qpn, psn, syndrome=0, is_rsp=False):
+        if not is_rsp and syndrome >> 5:
+            self.naks += 1
+            return
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS or not qp.messages:
+            self.drops += 1
+            return
+        offset = psn_diff(psn, qp.una)
+        if offset >= psn_diff(qp.nxt, qp.una):
+            self.drops += 1
+            return
+        start = qp.una
+        while qp.messages:
+            message = qp.messages[0]
+            ends = psn_diff(message.last, start) <= offset
+            if message.op != WQE_READ:
+                if ends:
+                    qp.una = psn_add(message.last, 1)
+                    if not message.done:
+                        break
+                    self.retire(qp)
+                    if psn_diff(message.last, start) == offset:
+                        break
+                    continue
+                if is_rsp:
+                    self.drops += 1
+                else:
+                    qp.una = psn_add(psn, 1)
+                break
+            if is_rsp and psn == qp.una:
+                qp.una = psn_add(psn, 1)
+                if psn == message.last and message.done:
+                    self.retire(qp)
+            else:
+                self.implied += 1
+            break
+        self.credits += psn_diff(qp.una, start)
+
+    def retire(self, qp):
+        message = qp.messages.popleft()
+        self.in_use -= 1
+        self.completions[qp.qpn].append(
+            {"qpn": qp.qpn, "cqn": qp.cqn, "wqe_idx": message.wqe_idx, "opcode": message.op,
+             "status": 0, "syndrome": 0})
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+
+class Channel:
+    """Valid/ready source driven from a queue, one record per handshake."""
+
+    def __init__(self, dut, valid, data, ready, layout):
+        self.dut = dut
+        self.valid = getattr(dut, valid)
+        self.data = getattr(dut, data)
+        self.ready = getattr(dut, ready)
+        self.layout = layout
+        self.queue = deque()
+        self.current = None
+        self.gap = 0.0
+        self.rng = None
+
+    def drive(self):
+        if self.current is None and self.queue:
+            if self.rng is None or self.rng.random() >= self.gap:
+                self.current = self.queue.popleft()
+        if self.current is not None:
+            self.valid.value = 1
+            self.data.value = pack(self.layout, **self.current)
+        else:
+            self.valid.value = 0
+
+    def sample(self):
+        if self.current is not None and int(self.valid.value) and int(self.ready.value):
+            return {name: self.current.get(name, 0) for name, _ in self.layout}
+        return None
+
+    def busy(self):
+        return self.current is not None or bool(self.queue)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TrackingModel()
+        self.cfg = Channel(dut, "rtx_cfg_valid", "rtx_cfg", "rtx_cfg_ready", RTX_CFG)
+        self.iss = Channel(dut, "iss_valid", "iss", "iss_ready", ISSUE)
+        self.ack = Channel(dut, "ack_valid", "ack", "ack_ready", ACK)
+        self.rd_err = Channel(dut, "rd_err_valid", "rd_err", "rd_err_ready", RD_ERR)
+        self.channels = [self.cfg, self.iss, self.ack, self.rd_err]
+        for channel in self.channels:
+            channel.rng = self.rng
+        self.cmpl_ready_rate = 1.0
+        self.cycle = 0
+        self.pending = None
+        self.got = {}
+        self.credits = 0
+        self.credit_pulses = 0
+        self.on_issue = None
+        self.on_cycle = None
+        self.walk_waits = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for channel in self.channels:
+            channel.valid.value = 0
+        dut.cmpl_ready.value = 0
+        dut.glb_cfg.value = 0
+        dut.qpc_req_ready.value = 0
+        dut.qpc_rsp_valid.value = 0
+        dut.qpc_rsp.value = 0
+        cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
+        await self.reset(4)
+
+    async def reset(self, cycles):
+        """Reset with every input valid, then release with the first records ready."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for channel in self.channels:
+            channel.valid.value = 1
+        for _ in range(cycles):
+            await ReadOnly()
+            for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
+                         "cmpl_valid", "credit_ret_valid"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.pending = None
+        for channel in self.channels:
+            channel.current = None
+        self.drive()
+
+    def drive(self):
+        for channel in self.channels:
+            channel.drive()
+        self.dut.cmpl_ready.value = int(self.rng.random() < self.cmpl_ready_rate)
+
+    def sample(self):
+        dut = self.dut
+        taken = {
+            "cfg": self.cfg.sample(),
+            "iss": self.iss.sample(),
+            "ack": self.ack.sample(),
+            "rd_err": self.rd_err.sample(),
+        }
+        cmpl = None
+        if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
+            cmpl = unpack(CMPL, int(dut.cmpl.value))
+        credit = int(dut.credit_ret.value) if int(dut.credit_ret_valid.value) else None
+        return taken, cmpl, credit
+
+    def commit(self, sample):
+        if sample is None:
+            return
+        taken, cmpl, credit = sample
+        model = self.model
+
+        # the design applies configuration, then issue records, then acknowledgements
+        if taken["cfg"]:
+            self.cfg.current = None
+            record = taken["cfg"]
+            model.config(record["qpn"], record["cqn"], record["psn"], record["state"])
+        if taken["iss"]:
+            self.iss.current = None
+            record = taken["iss"]
+            model.issue(record["kind"], record["qpn"], record["wqe_idx"], record["slots"],
+                        record["wqe_op"], record["first_psn"], record["last_psn"], record["done"])
+            if self.on_issue:
+                self.on_issue(record)
+        if taken["ack"]:
+            self.ack.current = None
+            record = taken["ack"]
+            model.ack(record["qpn"], record["psn"], record["syndrome"], bool(record["is_rd_rsp"]))
+        if taken["rd_err"]:
+            self.rd_err.current = None
+        if cmpl is not None:
+            expected = model.completions.get(cmpl["qpn"])
+            assert expected, f"cycle {self.cycle}: unexpected completion {cmpl}"
+            want = expected.popleft()
+            assert cmpl == want, f"cycle {self.cycle}: completion {cmpl}, expected {want}"
+            self.got[cmpl["qpn"]] = self.got.get(cmpl["qpn"], 0) + 1
+        if credit is not None:
+            assert 0 < credit <= CREDITS, f"credit return of {credit}"
+            self.credits += credit
+            self.credit_pulses += 1
+
+    async def run(self, cycles, stop=None):
+        dut = self.dut
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.commit(self.pending)
+            if self.on_cycle:
+                self.on_cycle()
+            self.drive()
+            await ReadOnly()
+            self.pending = self.sample()
+            self.walk_waits += int(self.dut.u_walk.pend_valid.value)
+            if stop and stop():
+                return True
+        return False
+
+    def quiet(self):
+        return (
+            not int(self.dut.active.value)
+            and not any(channel.busy() for channel in self.channels)
+            and all(not queue for queue in self.model.completions.values())
+        )
+
+    async def drain(self, limit=20000):
+        done = await self.run(limit, stop=self.quiet)
+        assert done, "records or completions still pending"
+        await self.run(8)
+        assert self.model.credits == self.credits, (
+            f"credits returned {self.credits}, model {self.model.credits}")
+
+    async def wait_idle(self, limit=40):
+        for index in range(limit):
+            await self.run(1)
+            if not int(self.dut.active.value):
+                return index
+        raise AssertionError("active still high")
+
+    def counters(self):
+        dut = self.dut
+        return {
+            "drop": int(dut.cnt_drop.value),
+            "nak": int(dut.cnt_nak.value),
+            "implied": int(dut.cnt_implied.value),
+            "rd_err": int(dut.cnt_rd_err.value),
+        }
+
+
+# -----------------------------------------------------------------------------
+# Requester and peer models
+# -----------------------------------------------------------------------------
+
+
+class Requester:
+    """Issue records of a QP's messages, as the segmenter sends them."""
+
+    def __init__(self, bench, qpn, cqn, psn, ring_start=0):
+        self.bench = bench
+        self.qpn = qpn
+        self.cqn = cqn
+        self.psn = psn
+        self.start = psn
+        self.wqe_idx = ring_start
+        self.sent = psn             # one past the newest PSN the peer may acknowledge
+        self.acked = psn            # peer's view of the oldest unacknowledged PSN
+        self.reads = deque()        # (first, last) response ranges, in order
+        self.ranges = deque()       # (first, last, is_read) of every record, in order
+
+    def configure(self, state=QPS_RTS):
+        self.bench.cfg.queue.append(
+            {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": 14, "retry_cnt": 7,
+             "rnr_retry": 7, "psn": self.psn, "state": state})
+
+    def message(self, op, packets, requests=1):
+        """Queue one WQE: Send or Write of n packets, or a Read of n responses in requests."""
+        rng = self.bench.rng
+        slots = rng.randint(1, 4)
+        if op != WQE_READ:
+            self.bench.iss.queue.append(
+                {"kind": ISS_MESSAGE, "qpn": self.qpn, "wqe_idx": self.wqe_idx, "slots": slots,
+                 "wqe_op": op, "first_psn": self.psn, "last_psn": psn_add(self.psn, packets - 1),
+                 "done": 1})
+            self.psn = psn_add(self.psn, packets)
+        else:
+            cuts = sorted(rng.sample(range(1, packets), requests - 1)) if requests > 1 else []
+            sizes = [b - a for a, b in zip([0] + cuts, cuts + [packets])]
+            for index, size in enumerate(sizes):
+                self.bench.iss.queue.append(
+                    {"kind": ISS_MESSAGE if index == 0 else ISS_READ, "qpn": self.qpn,
+                     "wqe_idx": self.wqe_idx, "slots": slots, "wqe_op": op,
+                     "first_psn": self.psn, "last_psn": psn_add(self.psn, size - 1),
+                     "done": int(index == len(sizes) - 1)})
+                self.psn = psn_add(self.psn, size)
+        self.wqe_idx = (self.wqe_idx + 1) % (1 << 16)
+
+    def issued(self, record):
+        """The record has reached the design, so its PSNs may be answered."""
+        first, last = record["first_psn"], record["last_psn"]
+        self.ranges.append((first, last, record["wqe_op"] == WQE_READ))
+        self.sent = psn_add(last, 1)
+
+
+class Peer:
+    """Responder side: coalesced ACKs, Read responses in order, duplicates and stale ACKs."""
+
+    def __init__(self, bench, requesters, ack_rate=0.3, dup_rate=0.05, swap_rate=0.05):
+        self.bench = bench
+        self.rng = bench.rng
+        self.swap_rate = swap_rate
+        self.requesters = {r.qpn: r for r in requesters}
+        self.ack_rate = ack_rate
+        self.dup_rate = dup_rate
+        self.expected = {r.qpn: r.acked for r in requesters}  # next PSN the responder executes
+        bench.on_issue = self.issued
+
+    def issued(self, record):
+        requester = self.requesters.get(record["qpn"])
+        if requester and record["kind"] != ISS_HOLD_ACK:
+            requester.issued(record)
+
+    def tick(self):
+        bench = self.bench
+        rng = self.rng
+        if len(bench.ack.queue) > 2 or rng.random() >= self.ack_rate:
+            return
+        requester = rng.choice(list(self.requesters.values()))
+        qpn = requester.qpn
+        if not requester.ranges:
+            if rng.random() < self.dup_rate:
+                bench.ack.queue.append({"qpn": qpn, "psn": psn_add(requester.acked, -1)})
+            return
+        first, last, is_read = requester.ranges[0]
+        position = self.expected[qpn]
+        if is_read:
+            # one response per record, in order, now and then overtaken by the next one
+            if rng.random() < self.swap_rate and psn_diff(last, position) > 0:
+                bench.ack.queue.append({"qpn": qpn, "psn": psn_add(position, 1), "is_rd_rsp": 1})
+            response = {"qpn": qpn, "psn": position, "is_rd_rsp": 1, "bth_opcode": 0x0D}
+            bench.ack.queue.append(response)
+            if rng.random() < self.dup_rate:
+                bench.ack.queue.append(dict(response))
+            position = psn_add(position, 1)
+        else:
+            # coalesce over the Send and Write records ahead, up to a random point
+            index = 0
+            while (rng.random() < 0.5 and index + 1 < len(requester.ranges)
+                   and not requester.ranges[index + 1][2]):
+                index += 1
+            end = requester.ranges[index][1]
+            if rng.random() < 0.3:
+                end = psn_add(position, rng.randint(0, psn_diff(end, position)))
+            bench.ack.queue.append({"qpn": qpn, "psn": end})
+            if rng.random() < self.dup_rate:
+                bench.ack.queue.append({"qpn": qpn, "psn": end})
+            position = psn_add(end, 1)
+        requester.acked = position
+        self.expected[qpn] = position
+        while requester.ranges:
+            first, last, _ = requester.ranges[0]
+            if psn_diff(position, first) <= psn_diff(last, first):
+                break
+            requester.ranges.popleft()
+
+    def settled(self):
+        return all(not r.ranges for r in self.requesters.values())
+
+
+def random_messages(requester, count, max_packets=12):
+    rng = requester.bench.rng
+    for _ in range(count):
+        op = rng.choice((WQE_SEND, WQE_WRITE, WQE_READ))
+        packets = rng.randint(1, max_packets)
+        requests = rng.randint(1, min(3, packets)) if op == WQE_READ else 1
+        requester.message(op, packets, requests)
+
+
+async def run_traffic(bench, peer, cycles):
+    for _ in range(cycles):
+        peer.tick()
+        await bench.run(1)
+
+
+async def settle(bench, peer, limit=50000):
+    for _ in range(limit):
+        if peer.settled() and bench.quiet():
+            break
+        peer.tick()
+        await bench.run(1)
+    assert peer.settled(), "peer still has unacknowledged records"
+    await bench.drain()
+
+
+def check_all_completed(bench, requesters):
+    for requester in requesters:
+        completed = bench.got.get(requester.qpn, 0)
+        posted = psn_diff(requester.wqe_idx, 0)
+        assert completed == posted, f"QP {requester.qpn}: {completed} completions, {posted} posted"
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_coalesced_random(dut):
+    """Random messages on eight QPs, coalesced ACKs, Read responses, duplicates."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 32, (qpn * 0x10101 + 0xFFFF00) % PSN_MOD)
+                  for qpn in (0, 1, 7, 100, 511, 512, 900, 1023)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(10)
+    for requester in requesters:
+        random_messages(requester, 60)
+    peer = Peer(bench, requesters)
+    bench.iss.gap = 0.3
+    bench.cmpl_ready_rate = 0.7
+    await run_traffic(bench, peer, 4000)
+    await settle(bench, peer)
+    check_all_completed(bench, requesters)
+    counters = bench.counters()
+    dut._log.info("credits %d in %d returns, counters %s, model drops %d implied %d",
+                  bench.credits, bench.credit_pulses, counters, bench.model.drops,
+                  bench.model.implied)
+    assert counters["drop"] == bench.model.drops
+    assert counters["implied"] == bench.model.implied
+    assert bench.model.drops > 5, "no duplicate or stale ACK was exercised"
+    assert bench.model.implied > 5, "no response overtook the expected one"
+    total = sum(psn_diff(r.psn, r.start) for r in requesters)
+    assert bench.credits == total, f"credits returned {bench.credits}, issued {total}"
+    idle = await bench.wait_idle()
+    dut._log.info("idle %d cycles after the last record", idle)
+
+
+@cocotb.test()
+async def test_read_retirement(dut):
+    """A Read completes only with its last response, and an ACK past it stops there."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    qp = Requester(bench, 5, 3, 100)
+    qp.configure()
+    await bench.run(5)
+
+    # Read 100..103, Write 104, Send 105..106
+    qp.message(WQE_READ, 4)
+    qp.message(WQE_WRITE, 1)
+    qp.message(WQE_SEND, 2)
+    await bench.run(20)
+
+    # responses 100..102 then an ACK of 104: the response at 103 is missing
+    for psn in (100, 101, 102):
+        bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
+    bench.ack.queue.append({"qpn": 5, "psn": 104})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 0, "Read completed without its last response"
+    assert bench.counters()["implied"] == 1
+    assert bench.credits == 3
+
+    # a response past the expected one is also an implied error
+    bench.ack.queue.append({"qpn": 5, "psn": 104, "is_rd_rsp": 1})
+    await bench.drain(400)
+    assert bench.counters()["implied"] == 2
+
+    # the missing response, then the ACK again
+    bench.ack.queue.append({"qpn": 5, "psn": 103, "is_rd_rsp": 1})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 1
+    bench.ack.queue.append({"qpn": 5, "psn": 106})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 3
+    assert bench.credits == 7
+
+    # a later Read's first response acknowledges the Write before it
+    qp.message(WQE_WRITE, 3)
+    qp.message(WQE_READ, 2)
+    await bench.run(20)
+    bench.ack.queue.append({"qpn": 5, "psn": 110, "is_rd_rsp": 1})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 4
+    bench.ack.queue.append({"qpn": 5, "psn": 111, "is_rd_rsp": 1})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 5
+
+    # a Read split over three requests completes once, after the last one
+    qp.message(WQE_READ, 9, requests=3)
+    await bench.run(20)
+    for psn in range(112, 121):
+        bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 6
+    assert bench.credits == 7 + 3 + 2 + 9
+
+
+@cocotb.test()
+async def test_drops(dut):
+    """Duplicate, stale and out-of-window records, NAKs, read errors and non-RTS QPs."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    live = Requester(bench, 9, 1, PSN_MOD - 3)
+    idle = Requester(bench, 10, 2, 500)
+    live.configure()
+    idle.configure(state=QPS_INIT)
+    await bench.run(5)
+
+    # messages across the PSN wrap
+    live.message(WQE_SEND, 2)
+    live.message(WQE_WRITE, 4)
+    await bench.run(20)
+    records = [
+        {"qpn": 9, "psn": PSN_MOD - 4},           # before the window
+        {"qpn": 9, "psn": 3},                      # past the newest PSN
+        {"qpn": 9, "psn": PSN_MOD - 2, "syndrome": 0x60},  # NAK, counted only
+        {"qpn": 9, "psn": PSN_MOD - 2},           # first message
+        {"qpn": 9, "psn": PSN_MOD - 2},           # duplicate
+        {"qpn": 9, "psn": 0},                      # part of the Write, across the wrap
+        {"qpn": 9, "psn": PSN_MOD - 1},           # stale
+        {"qpn": 10, "psn": 500},                   # QP not in RTS
+        {"qpn": 11, "psn": 0},                     # QP never configured
+        {"qpn": 9, "psn": 1, "is_rd_rsp": 1},      # response inside a Write
+        {"qpn": 9, "psn": 2},                      # rest of the Write
+    ]
+    bench.ack.queue.extend(records)
+    bench.rd_err.queue.extend([{"qpn": 9, "wqe_idx": 1}, {"qpn": 10, "wqe_idx": 0}])
+    await bench.drain(600)
+    counters = bench.counters()
+    dut._log.info("counters %s", counters)
+    assert bench.got.get(9, 0) == 2
+    assert counters == {"drop": 7, "nak": 1, "implied": 0, "rd_err": 2}
+    assert bench.model.drops == 7 and bench.model.naks == 1
+    assert bench.credits == 6
+
+    # a later configuration of an idle QP starts a new PSN space
+    idle.psn = 70000
+    idle.configure()
+    await bench.run(5)
+    idle.message(WQE_SEND, 1)
+    await bench.run(10)
+    bench.ack.queue.append({"qpn": 10, "psn": 70000})
+    await bench.drain(400)
+    assert bench.got.get(10, 0) == 1
+
+
+@cocotb.test()
+async def test_ack_after_issue(dut):
+    """ACKs sent one cycle after their issue records, behind a queue of issue records (R20)."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    requesters = [Requester(bench, qpn, 4, 1000 * qpn) for qpn in range(1, 9)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(10)
+
+    pending = deque()
+
+    def answer(record):
+        if record["kind"] == ISS_MESSAGE:
+            pending.append({"qpn": record["qpn"], "psn": record["last_psn"]})
+
+    bench.on_issue = answer
+
+    def feed():
+        while pending:
+            bench.ack.queue.append(pending.popleft())
+
+    bench.on_cycle = feed
+    for round_index in range(40):
+        for requester in requesters:
+            requester.message(WQE_SEND, 1 + round_index % 3)
+    await bench.drain(20000)
+    assert bench.model.drops == 0
+    check_all_completed(bench, requesters)
+
+
+@cocotb.test()
+async def test_pool_fill(dut):
+    """Fill the pool to 5,120 entries, with one open message per QP, and drain it (R12)."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 32, qpn * 16) for qpn in range(1024)]
+    for requester in requesters:
+        requester.configure()
+    await bench.drain(4000)
+
+    # four single-packet messages per QP fill 4,096 entries, then one long Write each
+    for round_index in range(4):
+        for requester in requesters:
+            requester.message(WQE_SEND if round_index % 2 else WQE_WRITE, 1)
+    await bench.drain(12000)
+    assert bench.model.in_use == 4096
+    for requester in requesters:
+        requester.message(WQE_WRITE, 8)
+    await bench.drain(4000)
+    assert bench.model.in_use == POOL
+    dut._log.info("pool holds %d entries", bench.model.in_use)
+
+    # acknowledge part of each long Write, then the rest, coalesced, with completions
+    # taken slowly so that the walk waits for room
+    bench.cmpl_ready_rate = 0.25
+    for requester in requesters:
+        bench.ack.queue.append({"qpn": requester.qpn, "psn": requester.psn - 5})
+    await bench.drain(40000)
+    assert bench.model.in_use == 1024
+    assert bench.walk_waits > 100, "the walk never waited for completion room"
+    bench.cmpl_ready_rate = 1.0
+    for requester in requesters:
+        requester.message(WQE_SEND, 1)
+    for requester in requesters:
+        bench.ack.queue.append({"qpn": requester.qpn, "psn": requester.psn - 1})
+    await bench.drain(20000)
+    assert bench.model.in_use == 0
+    check_all_completed(bench, requesters)
+    assert bench.credits == 1024 * 13
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with records in flight, then the first records in the first cycle after release."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    for round_index in range(2):
+        requesters = [Requester(bench, qpn, 1, 77 * qpn + round_index) for qpn in (3, 4, 5)]
+        for requester in requesters:
+            requester.configure()
+            random_messages(requester, 20, 4)
+        peer = Peer(bench, requesters, ack_rate=0.5)
+        await run_traffic(bench, peer, 150 + 50 * round_index)
+
+        # everything in flight is lost with the reset
+        for channel in bench.channels:
+            channel.queue.clear()
+        bench.model = TrackingModel()
+        bench.got = {}
+        bench.credits = 0
+        requesters = [Requester(bench, qpn, 2, 1000 + qpn) for qpn in (3, 4, 5)]
+        for requester in requesters:
+            requester.configure()
+        await bench.reset(3)
+        for requester in requesters:
+            random_messages(requester, 10, 4)
+        peer = Peer(bench, requesters, ack_rate=0.5)
+        await settle(bench, peer)
+        check_all_completed(bench, requesters)
+
+
+@cocotb.test()
+async def test_rates(dut):
+    """Issue records at one per two cycles, and one retirement per cycle in a walk."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    requesters = [Requester(bench, qpn, 0, 0) for qpn in range(16)]
+    for requester in requesters:
+        requester.configure()
+    await bench.drain(200)
+
+    issued = []
+    bench.on_issue = lambda record: issued.append(bench.cycle)
+    for _ in range(16):
+        for requester in requesters:
+            requester.message(WQE_SEND, 1)
+    await bench.drain(2000)
+    span = issued[-1] - issued[0]
+    dut._log.info("%d issue records in %d cycles", len(issued), span)
+    assert span <= 2 * len(issued) + 8, f"{len(issued)} issue records took {span} cycles"
+
+    retired = []
+    bench.on_cycle = lambda: retired.append(bench.cycle) if bench.pending and bench.pending[1] else None
+    start = bench.cycle
+    for requester in requesters:
+        bench.ack.queue.append({"qpn": requester.qpn, "psn": 15})
+    await bench.drain(2000)
+    span = retired[-1] - start
+    per_ack = (span - 16 * 16) / 16
+    dut._log.info("256 retirements by 16 ACKs in %d cycles, %.1f cycles of overhead per ACK",
+                  span, per_ack)
+    assert span <= 16 * (16 + 8), f"retirement took {span} cycles"
+    check_all_completed(bench, requesters)
+
+
+@cocotb.test()
+async def test_completion_stall(dut):
+    """A stalled completion port holds back acknowledgements, then issue records."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    qp = Requester(bench, 12, 6, 5000)
+    qp.configure()
+    await bench.run(5)
+    for _ in range(8):
+        qp.message(WQE_SEND, 1)
+    await bench.drain(200)
+
+    # one completion per ACK, with the completion port stopped
+    bench.cmpl_ready_rate = 0.0
+    for psn in range(5000, 5008):
+        bench.ack.queue.append({"qpn": 12, "psn": psn})
+    await bench.run(100)
+    for _ in range(20):
+        qp.message(WQE_WRITE, 2)
+    await bench.run(100)
+    assert bench.got.get(12, 0) == 0
+    assert int(dut.cmpl_valid.value) == 1
+    assert bench.iss.busy(), "issue records kept flowing behind a full completion queue"
+    assert int(dut.iss_ready.value) == 0
+
+    bench.cmpl_ready_rate = 1.0
+    await bench.drain(2000)
+    assert bench.got.get(12, 0) == 8
+    assert bench.credits == 8
+    bench.ack.queue.append({"qpn": 12, "psn": qp.psn - 1})
+    await bench.drain(2000)
+    assert bench.got.get(12, 0) == 28
