@@ -607,7 +607,7 @@ rewind discards them, and when a QP enters error or reset. CREDIT_FREE reads the
 
 The block tracks each message from its first packet until its last PSN is acknowledged. An ACK record with
 syndrome bits [7:5] equal to 0 and PSN p, where p lies in the window from the QP's oldest unacknowledged PSN
-to its last sent PSN, acknowledges every PSN up to p. Acknowledged messages complete with status SUCCESS, in
+to the last PSN of its newest tracked message, acknowledges every PSN up to p. Acknowledged messages complete with status SUCCESS, in
 WQE order. A Read completes only when its last response has been reported by a READ_RSP record. A READ_RSP
 record at the expected response PSN acknowledges PSNs up to it like an ACK. ACK and READ_RSP records outside
 the window, and records for a QP not in RTS, are dropped.
@@ -681,9 +681,10 @@ arrives.
 ---------------------------
 
 The acknowledgement and completion rules of section 9.4 are built. The other events of this section are
-specified here and not yet built: NAKs, READ_RSP records past the expected PSN, timeouts and read errors are
-accepted and have no effect yet, MODIFY to ERROR or RESET only changes the state field, and the ``max_rd``
-limit is not enforced. The README's known issues list them.
+specified here and not yet built. NAKs, timeouts and read errors are accepted and have no effect yet. A
+READ_RSP record past the expected PSN, or an ACK that passes a Read still missing responses, completes the
+messages before that Read and returns their credits, and has no further effect. MODIFY to ERROR or RESET only
+changes the state field, and the ``max_rd`` limit is not enforced. The README's known issues list them.
 
 11. Ordering and contention
 ===========================
