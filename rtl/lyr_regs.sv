@@ -13,9 +13,9 @@ module lyr_regs
     parameter type      qpc_req_t   = lyr_pkg::qpc_req_t,
     parameter type      qpc_rsp_t   = lyr_pkg::qpc_rsp_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    output logic                  active,
+    input  logic clk,
+    input  logic rst_n,
+    output logic active,
 
     // APB4 slave
     input  logic                  psel,
@@ -23,57 +23,467 @@ module lyr_regs
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [3:0]            pstrb,
-    input  logic [2:0]            pprot,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
     output logic                  pready,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pslverr,
 
-    output glb_cfg_t              glb_cfg,
+    output glb_cfg_t glb_cfg,
 
     // doorbells
-    output logic                  db_valid,
-    output doorbell_t             db,
-    input  logic                  db_ready,
+    output logic      db_valid,
+    output doorbell_t db,
+    input  logic      db_ready,
 
     // QP command fan-out
-    output logic                  ring_cfg_valid,
-    output ring_cfg_t             ring_cfg,
-    input  logic                  ring_cfg_ready,
-    output logic                  sched_cfg_valid,
-    output sched_cfg_t            sched_cfg,
-    output logic                  rtx_cfg_valid,
-    output rtx_cfg_t              rtx_cfg,
-    input  logic                  rtx_cfg_ready,
+    output logic       ring_cfg_valid,
+    output ring_cfg_t  ring_cfg,
+    input  logic       ring_cfg_ready,
+    output logic       sched_cfg_valid,
+    output sched_cfg_t sched_cfg,
+    output logic       rtx_cfg_valid,
+    output rtx_cfg_t   rtx_cfg,
+    input  logic       rtx_cfg_ready,
 
     // hold of a QP during a command
     output logic                  hold_valid,
     output hold_req_t             hold,
     input  logic                  hold_ack_valid,
-    input  logic [QPN_W-1:0]      hold_ack_qpn,
+    input  logic      [QPN_W-1:0] hold_ack_qpn,
 
     // QP context store client
-    output logic                  qpc_req_valid,
-    output qpc_req_t              qpc_req,
-    input  logic                  qpc_req_ready,
-    input  logic                  qpc_rsp_valid,
-    input  qpc_rsp_t              qpc_rsp,
+    output logic     qpc_req_valid,
+    output qpc_req_t qpc_req,
+    input  logic     qpc_req_ready,
+    input  logic     qpc_rsp_valid,
+    input  qpc_rsp_t qpc_rsp,
 
     // CQ table
-    input  logic [CQN_W-1:0]      cq_sel,
+    input  logic      [CQN_W-1:0] cq_sel,
     output cq_state_t             cq_state,
     input  logic                  cq_adv_valid,
-    input  logic [CQN_W-1:0]      cq_adv_cqn,
+    input  logic      [CQN_W-1:0] cq_adv_cqn,
 
     // status and events
-    input  logic [CRED_W-1:0]     credit_free,
-    input  logic [6:0]            rsp_free,
-    input  logic                  cq_stall,
-    input  logic                  ev_frame,
-    input  logic                  ev_qpc_access,
-    input  logic                  ev_rec_drop,
+    input logic [CRED_W-1:0] credit_free,
+    input logic [       6:0] rsp_free,
+    input logic              cq_stall,
+    input logic              ev_frame,
+    input logic              ev_qpc_access,
+    input logic              ev_rec_drop,
 
-    output logic                  irq
+    output logic irq
 );
+
+  localparam int NUM_CQ = CFG.num_cq;
+  localparam int WORD_W = APB_ADDR_W - 2;
+  localparam int DATA_WORDS = QPC_W / APB_DATA_W;
+  localparam int CQ_BASE_LSB = 5;
+  localparam int CQ_FIELD_W = 3;
+  localparam int INT_BITS = 2;
+  localparam int DB_DEPTH = 8;
+
+  // ===========================================================================
+  // Address map (word addresses)
+  // ===========================================================================
+
+  localparam logic [WORD_W-1:0] A_ID = WORD_W'('h0000 >> 2);
+  localparam logic [WORD_W-1:0] A_VERSION = WORD_W'('h0004 >> 2);
+  localparam logic [WORD_W-1:0] A_CTRL = WORD_W'('h0008 >> 2);
+  localparam logic [WORD_W-1:0] A_STATUS = WORD_W'('h000C >> 2);
+  localparam logic [WORD_W-1:0] A_SRC_MAC_LO = WORD_W'('h0010 >> 2);
+  localparam logic [WORD_W-1:0] A_SRC_MAC_HI = WORD_W'('h0014 >> 2);
+  localparam logic [WORD_W-1:0] A_IP_TTL = WORD_W'('h0018 >> 2);
+  localparam logic [WORD_W-1:0] A_TICK_PRESCALE = WORD_W'('h001C >> 2);
+  localparam logic [WORD_W-1:0] A_CREDIT_FREE = WORD_W'('h0020 >> 2);
+  localparam logic [WORD_W-1:0] A_RSP_FREE = WORD_W'('h0024 >> 2);
+  localparam logic [WORD_W-1:0] A_INT_STATUS = WORD_W'('h0028 >> 2);
+  localparam logic [WORD_W-1:0] A_INT_ENABLE = WORD_W'('h002C >> 2);
+  localparam logic [WORD_W-1:0] A_DOORBELL = WORD_W'('h0030 >> 2);
+  localparam logic [WORD_W-1:0] A_QP_CMD = WORD_W'('h0040 >> 2);
+  localparam logic [WORD_W-1:0] A_QP_CMD_STATUS = WORD_W'('h0044 >> 2);
+  localparam logic [WORD_W-1:0] A_QP_DATA = WORD_W'('h0080 >> 2);
+  localparam logic [WORD_W-1:0] A_CNT_FRAMES = WORD_W'('h0100 >> 2);
+  localparam logic [WORD_W-1:0] A_CNT_QPC_ACCESS = WORD_W'('h0104 >> 2);
+  localparam logic [WORD_W-1:0] A_CNT_REC_DROP = WORD_W'('h0108 >> 2);
+  localparam logic [WORD_W-1:0] A_CQ = WORD_W'('h1000 >> 2);
+  localparam logic [WORD_W-1:0] A_END = WORD_W'('h1400 >> 2);
+
+  // CQ fields, word offset inside a 32-byte CQ window
+  localparam logic [CQ_FIELD_W-1:0] CQ_BASE_LO = 3'd0;
+  localparam logic [CQ_FIELD_W-1:0] CQ_BASE_HI = 3'd1;
+  localparam logic [CQ_FIELD_W-1:0] CQ_LOG_SIZE = 3'd2;
+  localparam logic [CQ_FIELD_W-1:0] CQ_CI = 3'd3;
+  localparam logic [CQ_FIELD_W-1:0] CQ_PI = 3'd4;
+
+  localparam int INT_CQ_STALL = 0;
+  localparam int INT_REC_DROP = 1;
+
+  // reset values
+  localparam logic [7:0] TTL_RESET = 8'd64;
+  localparam logic [15:0] PRESCALE_RESET = 16'd589;
+  localparam logic [4:0] CQ_LOG_SIZE_RESET = 5'd4;
+
+  // ===========================================================================
+  // APB transfer
+  // ===========================================================================
+
+  logic [WORD_W-1:0] word;
+  logic              access;
+  logic              in_map;
+  logic              wr;
+  logic              rd;
+  logic              db_hit;
+  logic              cmd_hit;
+  logic              data_hit;
+  logic              cq_hit;
+  logic              db_stall;
+  logic              complete;
+  logic              error;
+  logic              cmd_busy;
+  logic              cmd_start;
+  logic              db_push;
+  logic              db_push_ready;
+  logic [      31:0] read_data;
+
+  assign word     = paddr[APB_ADDR_W-1:2];
+  assign access   = psel && penable && !pready;
+  assign in_map   = word < A_END;
+  assign wr       = access && pwrite && in_map;
+  assign rd       = access && !pwrite && in_map;
+  assign db_hit   = word == A_DOORBELL;
+  assign cmd_hit  = word == A_QP_CMD;
+  assign data_hit = word[WORD_W-1:4] == A_QP_DATA[WORD_W-1:4];
+  assign cq_hit   = word >= A_CQ;
+
+  // a doorbell write waits in its access phase while the queue is full
+  assign db_stall = wr && db_hit && !db_push_ready;
+  assign complete = access && !db_stall;
+  assign error    = !in_map || (pwrite && cmd_hit && cmd_busy);
+  assign db_push  = wr && db_hit && db_push_ready;
+
+  // pready resets low, so nothing is accepted while the block is in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else begin
+      pready  <= complete;
+      pslverr <= complete && error;
+      if (complete) prdata <= rd ? read_data : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Global registers
+  // ===========================================================================
+
+  logic                enable;
+  logic [        47:0] src_mac;
+  logic [         7:0] ttl;
+  logic [        15:0] prescale;
+  logic [INT_BITS-1:0] int_status;
+  logic [INT_BITS-1:0] int_enable;
+  logic [        31:0] cnt_frames;
+  logic [        31:0] cnt_qpc_access;
+  logic [        31:0] cnt_rec_drop;
+  logic [        31:0] qp_data        [DATA_WORDS];
+  logic [INT_BITS-1:0] int_events;
+  logic                data_load;
+  qpc_t                data_word;
+
+  assign int_events[INT_CQ_STALL] = cq_stall;
+  assign int_events[INT_REC_DROP] = ev_rec_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable         <= 1'b0;
+      src_mac        <= '0;
+      ttl            <= TTL_RESET;
+      prescale       <= PRESCALE_RESET;
+      int_status     <= '0;
+      int_enable     <= '0;
+      cnt_frames     <= '0;
+      cnt_qpc_access <= '0;
+      cnt_rec_drop   <= '0;
+    end else begin
+      if (wr) begin
+        unique case (word)
+          A_CTRL:          enable <= pwdata[0];
+          A_SRC_MAC_LO:    src_mac[31:0] <= pwdata;
+          A_SRC_MAC_HI:    src_mac[47:32] <= pwdata[15:0];
+          A_IP_TTL:        ttl <= pwdata[7:0];
+          A_TICK_PRESCALE: prescale <= pwdata[15:0];
+          A_INT_ENABLE:    int_enable <= pwdata[INT_BITS-1:0];
+          default:         ;
+        endcase
+      end
+
+      // an event in the cycle of the clearing write stays set
+      int_status <= (int_status & ~((wr && word == A_INT_STATUS) ? pwdata[INT_BITS-1:0] : '0))
+          | int_events;
+
+      if (ev_frame) cnt_frames <= cnt_frames + 1'b1;
+      if (ev_qpc_access) cnt_qpc_access <= cnt_qpc_access + 1'b1;
+      if (ev_rec_drop) cnt_rec_drop <= cnt_rec_drop + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < DATA_WORDS; index++) qp_data[index] <= '0;
+    end else begin
+      for (int index = 0; index < DATA_WORDS; index++) begin
+        if (data_load) qp_data[index] <= data_word[index*APB_DATA_W+:APB_DATA_W];
+        else if (wr && data_hit && word[3:0] == 4'(index)) qp_data[index] <= pwdata;
+      end
+    end
+  end
+
+  always_comb begin
+    glb_cfg          = '0;
+    glb_cfg.enable   = enable;
+    glb_cfg.src_mac  = src_mac;
+    glb_cfg.ttl      = ttl;
+    glb_cfg.prescale = prescale;
+  end
+
+  assign irq = |(int_status & int_enable);
+
+  // ===========================================================================
+  // CQ table
+  // ===========================================================================
+
+  logic [     CQN_W-1:0] cq_index;
+  logic [CQ_FIELD_W-1:0] cq_field;
+  logic [63:CQ_BASE_LSB] cq_base    [NUM_CQ];
+  logic [           4:0] cq_log_size[NUM_CQ];
+  logic [    WIDX_W-1:0] cq_pi      [NUM_CQ];
+  logic [    WIDX_W-1:0] cq_ci      [NUM_CQ];
+  logic                  cq_phase   [NUM_CQ];
+  logic [    WIDX_W-1:0] adv_pi;
+  logic [    WIDX_W-1:0] adv_mask;
+  logic                  adv_wrap;
+
+  assign cq_index = word[CQN_W+2:3];
+  assign cq_field = word[CQ_FIELD_W-1:0];
+
+  // the phase flips when the producer index wraps to slot 0 of the ring
+  always_comb begin
+    adv_pi = cq_pi[cq_adv_cqn] + 1'b1;
+    for (int bit_index = 0; bit_index < WIDX_W; bit_index++) begin
+      adv_mask[bit_index] = 5'(bit_index) < cq_log_size[cq_adv_cqn];
+    end
+    adv_wrap = (adv_pi & adv_mask) == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int cq = 0; cq < NUM_CQ; cq++) begin
+        cq_base[cq]     <= '0;
+        cq_log_size[cq] <= CQ_LOG_SIZE_RESET;
+        cq_pi[cq]       <= '0;
+        cq_ci[cq]       <= '0;
+        cq_phase[cq]    <= 1'b1;
+      end
+    end else begin
+      if (cq_adv_valid) begin
+        cq_pi[cq_adv_cqn] <= adv_pi;
+        if (adv_wrap) cq_phase[cq_adv_cqn] <= !cq_phase[cq_adv_cqn];
+      end
+
+      // a LOG_SIZE write in the same cycle wins over the advance
+      if (wr && cq_hit) begin
+        unique case (cq_field)
+          CQ_BASE_LO: cq_base[cq_index][31:CQ_BASE_LSB] <= pwdata[31:CQ_BASE_LSB];
+          CQ_BASE_HI: cq_base[cq_index][63:32] <= pwdata;
+          CQ_LOG_SIZE: begin
+            cq_log_size[cq_index] <= pwdata[4:0];
+            cq_pi[cq_index]       <= '0;
+            cq_ci[cq_index]       <= '0;
+            cq_phase[cq_index]    <= 1'b1;
+          end
+          CQ_CI:      cq_ci[cq_index] <= pwdata[WIDX_W-1:0];
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    cq_state          = '0;
+    cq_state.base     = {cq_base[cq_sel], {CQ_BASE_LSB{1'b0}}};
+    cq_state.log_size = cq_log_size[cq_sel];
+    cq_state.pi       = cq_pi[cq_sel];
+    cq_state.ci       = cq_ci[cq_sel];
+    cq_state.phase    = cq_phase[cq_sel];
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic [31:0] cq_read;
+
+  always_comb begin
+    unique case (cq_field)
+      CQ_BASE_LO:  cq_read = {cq_base[cq_index][31:CQ_BASE_LSB], {CQ_BASE_LSB{1'b0}}};
+      CQ_BASE_HI:  cq_read = cq_base[cq_index][63:32];
+      CQ_LOG_SIZE: cq_read = 32'(cq_log_size[cq_index]);
+      CQ_CI:       cq_read = 32'(cq_ci[cq_index]);
+      CQ_PI:       cq_read = 32'({cq_phase[cq_index], cq_pi[cq_index]});
+      default:     cq_read = '0;
+    endcase
+  end
+
+  always_comb begin
+    read_data = '0;
+    if (cq_hit) begin
+      read_data = cq_read;
+    end else if (data_hit) begin
+      read_data = qp_data[word[3:0]];
+    end else begin
+      unique case (word)
+        A_ID:             read_data = LYR_ID_VALUE;
+        A_VERSION:        read_data = LYR_VERSION_VALUE;
+        A_CTRL:           read_data = 32'(enable);
+        A_STATUS:         read_data = 32'({cmd_busy, cq_stall});
+        A_SRC_MAC_LO:     read_data = src_mac[31:0];
+        A_SRC_MAC_HI:     read_data = 32'(src_mac[47:32]);
+        A_IP_TTL:         read_data = 32'(ttl);
+        A_TICK_PRESCALE:  read_data = 32'(prescale);
+        A_CREDIT_FREE:    read_data = 32'(credit_free);
+        A_RSP_FREE:       read_data = 32'(rsp_free);
+        A_INT_STATUS:     read_data = 32'(int_status);
+        A_INT_ENABLE:     read_data = 32'(int_enable);
+        A_QP_CMD_STATUS:  read_data = 32'(cmd_busy);
+        A_CNT_FRAMES:     read_data = cnt_frames;
+        A_CNT_QPC_ACCESS: read_data = cnt_qpc_access;
+        A_CNT_REC_DROP:   read_data = cnt_rec_drop;
+        default:          read_data = '0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Doorbell queue
+  // ===========================================================================
+
+  doorbell_t                          db_in;
+  logic      [$clog2(DB_DEPTH+1)-1:0] db_count_unused;
+
+  always_comb begin
+    db_in     = '0;
+    db_in.qpn = pwdata[16+:QPN_W];
+    db_in.pi  = pwdata[WIDX_W-1:0];
+  end
+
+  lyr_fifo #(
+      .T    (doorbell_t),
+      .DEPTH(DB_DEPTH)
+  ) u_db_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (db_push),
+      .in_data  (db_in),
+      .in_ready (db_push_ready),
+      .out_valid(db_valid),
+      .out_data (db),
+      .out_ready(db_ready),
+      .count    (db_count_unused)
+  );
+
+  // ===========================================================================
+  // QP commands
+  // ===========================================================================
+
+  qp_cmd_e cmd_code;
+  qpc_t    image;
+
+  assign cmd_code = qp_cmd_e'(pwdata[19:16]);
+  assign cmd_start = wr && cmd_hit && !cmd_busy
+      && (cmd_code == QPCMD_WRITE || cmd_code == QPCMD_READ || cmd_code == QPCMD_MODIFY);
+
+  always_comb begin
+    for (int index = 0; index < DATA_WORDS; index++) begin
+      image[index*APB_DATA_W+:APB_DATA_W] = qp_data[index];
+    end
+  end
+
+  lyr_regs_qpcmd #(
+      .ring_cfg_t (ring_cfg_t),
+      .sched_cfg_t(sched_cfg_t),
+      .rtx_cfg_t  (rtx_cfg_t),
+      .qpc_req_t  (qpc_req_t),
+      .qpc_rsp_t  (qpc_rsp_t)
+  ) u_qpcmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (cmd_start),
+      .start_cmd      (cmd_code),
+      .start_qpn      (pwdata[QPN_W-1:0]),
+      .start_state    (pwdata[26:24]),
+      .image          (image),
+      .busy           (cmd_busy),
+      .data_load      (data_load),
+      .data_word      (data_word),
+      .ring_cfg_valid (ring_cfg_valid),
+      .ring_cfg       (ring_cfg),
+      .ring_cfg_ready (ring_cfg_ready),
+      .sched_cfg_valid(sched_cfg_valid),
+      .sched_cfg      (sched_cfg),
+      .rtx_cfg_valid  (rtx_cfg_valid),
+      .rtx_cfg        (rtx_cfg),
+      .rtx_cfg_ready  (rtx_cfg_ready),
+      .hold_valid     (hold_valid),
+      .hold           (hold),
+      .hold_ack_valid (hold_ack_valid),
+      .hold_ack_qpn   (hold_ack_qpn),
+      .qpc_req_valid  (qpc_req_valid),
+      .qpc_req        (qpc_req),
+      .qpc_req_ready  (qpc_req_ready),
+      .qpc_rsp_valid  (qpc_rsp_valid),
+      .qpc_rsp        (qpc_rsp)
+  );
+
+  // ===========================================================================
+  // Activity
+  // ===========================================================================
+
+  logic unused_apb;
+
+  assign unused_apb = ^{pstrb, pprot, paddr[1:0]};
+
+  // A stall edge must reach INT_STATUS, so it keeps the clock running until
+  // it is recorded.
+  assign active = psel || pready || cmd_busy || db_valid || (cq_stall && !int_status[INT_CQ_STALL]);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ))
+  else $error("lyr_regs: APB request changed in its access phase");
+  a_pready_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  else $error("lyr_regs: pready held for two cycles");
+  a_db_push :
+  assert property (@(posedge clk) disable iff (!rst_n) db_push |-> db_push_ready)
+  else $error("lyr_regs: doorbell pushed into a full queue");
+  a_db_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   db_valid && !db_ready |=> db_valid && $stable(
+      db
+  ))
+  else $error("lyr_regs: doorbell changed while stalled");
+`endif
 
 endmodule
