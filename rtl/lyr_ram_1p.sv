@@ -3,16 +3,241 @@
 // =============================================================================
 
 module lyr_ram_1p #(
-    parameter int  DEPTH = 1024,
-    parameter int  WIDTH = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter int    DEPTH  = 1024,
+    parameter int    WIDTH  = 64,
+    // auto, flops, fakeram7_256x256, fakeram_256x128 or fakeram7_2048x39
+    parameter string MACRO  = "auto",
+    localparam int   ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
+
+  // ===========================================================================
+  // Mapping
+  // ===========================================================================
+
+  localparam int FAMILY_NONE = -1;
+  localparam int FAMILY_FLOPS = 0;
+  localparam int FAMILY_256X256 = 1;
+  localparam int FAMILY_256X128 = 2;
+  localparam int FAMILY_2048X39 = 3;
+
+  localparam int FLOP_LIMIT_BITS = 4096;
+
+  // macro footprints from the LEF, in units of 0.01 um^2
+  localparam int AREA_256X256 = 279300;
+  localparam int AREA_256X128 = 140448;
+  localparam int AREA_2048X39 = 338698;
+
+  function automatic int macro_words(input int family);
+    case (family)
+      FAMILY_256X256: return 256;
+      FAMILY_256X128: return 256;
+      FAMILY_2048X39: return 2048;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int macro_bits(input int family);
+    case (family)
+      FAMILY_256X256: return 256;
+      FAMILY_256X128: return 128;
+      FAMILY_2048X39: return 39;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int macro_area(input int family);
+    case (family)
+      FAMILY_256X256: return AREA_256X256;
+      FAMILY_256X128: return AREA_256X128;
+      FAMILY_2048X39: return AREA_2048X39;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int tile_count(input int family);
+    return ((DEPTH + macro_words(family) - 1) / macro_words(family)) *
+        ((WIDTH + macro_bits(family) - 1) / macro_bits(family));
+  endfunction
+
+  // smallest total footprint, fewer macros on a tie
+  function automatic int cheapest_family();
+    int best;
+    best = FAMILY_256X256;
+    for (int family = FAMILY_256X128; family <= FAMILY_2048X39; family++) begin
+      if (tile_count(
+              family
+          ) * macro_area(
+              family
+          ) < tile_count(
+              best
+          ) * macro_area(
+              best
+          ) || (tile_count(
+              family
+          ) * macro_area(
+              family
+          ) == tile_count(
+              best
+          ) * macro_area(
+              best
+          ) && tile_count(
+              family
+          ) < tile_count(
+              best
+          )))
+        best = family;
+    end
+    return best;
+  endfunction
+
+  function automatic int named_family(input string name);
+    if (name == "flops") return FAMILY_FLOPS;
+    if (name == "fakeram7_256x256") return FAMILY_256X256;
+    if (name == "fakeram_256x128") return FAMILY_256X128;
+    if (name == "fakeram7_2048x39") return FAMILY_2048X39;
+    if (name == "auto")
+      return (DEPTH * WIDTH <= FLOP_LIMIT_BITS) ? FAMILY_FLOPS : cheapest_family();
+    return FAMILY_NONE;
+  endfunction
+
+`ifdef LYR_ASAP7
+  localparam int FAMILY = named_family(MACRO);
+`else
+  localparam int FAMILY = (named_family(MACRO) == FAMILY_NONE) ? FAMILY_NONE : FAMILY_FLOPS;
+`endif
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  // Read data appears on rdata exactly one cycle after a cycle with ce high
+  // and we low, in every mapping. After a cycle without a read its value is
+  // not defined, so a caller that needs it later must register it.
+
+  if (FAMILY == FAMILY_NONE) begin : g_bad_macro
+    $error("lyr_ram_1p: unknown MACRO %s", MACRO);
+  end
+
+  if (FAMILY == FAMILY_FLOPS) begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // an address past a depth that is not a power of two reads as zero
+    always_ff @(posedge clk) begin
+      if (ce && !we) rdata <= (32'(addr) < DEPTH) ? mem[addr] : '0;
+      if (ce && we && 32'(addr) < DEPTH) mem[addr] <= wdata;
+    end
+
+  end
+
+`ifdef LYR_ASAP7
+  if (FAMILY > FAMILY_FLOPS) begin : g_macros
+
+    localparam int WORDS = macro_words(FAMILY);
+    localparam int BITS = macro_bits(FAMILY);
+    localparam int TILE_ADDR_W = $clog2(WORDS);
+    localparam int ROWS = (DEPTH + WORDS - 1) / WORDS;
+    localparam int COLS = (WIDTH + BITS - 1) / BITS;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 2 ** ROW_W;
+    localparam int WIDE_ADDR_W = ADDR_W + TILE_ADDR_W;
+    localparam int LINE_W = COLS * BITS;
+
+    logic [WIDE_ADDR_W-1:0] addr_wide;
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [      ROW_W-1:0] row;
+    logic [      ROW_W-1:0] read_row;
+    logic [     LINE_W-1:0] wdata_line;
+    logic [     LINE_W-1:0] rdata_line     [ROW_SLOTS];
+    logic [     LINE_W-1:0] rdata_selected;
+
+    // address split
+    assign addr_wide = WIDE_ADDR_W'(addr);
+    assign tile_addr = addr_wide[TILE_ADDR_W-1:0];
+    assign row       = ROW_W'(addr_wide >> TILE_ADDR_W);
+
+    // zero pad for the last column
+    always_comb begin
+      wdata_line            = '0;
+      wdata_line[WIDTH-1:0] = wdata;
+    end
+
+    // read row, held for the output mux
+    always_ff @(posedge clk) begin
+      if (ce && !we) read_row <= row;
+    end
+
+    // macro tiles
+    for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
+      if (r < ROWS) begin : g_used
+        logic row_ce;
+
+        assign row_ce = ce & (row == ROW_W'(r));
+
+        for (genvar c = 0; c < COLS; c++) begin : g_col
+          if (FAMILY == FAMILY_256X256) begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .rd_out (rdata_line[r][c*BITS+:BITS])
+            );
+          end else if (FAMILY == FAMILY_256X128) begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .rd_out (rdata_line[r][c*BITS+:BITS])
+            );
+          end else begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .rd_out (rdata_line[r][c*BITS+:BITS])
+            );
+          end
+        end
+      end else begin : g_empty
+        assign rdata_line[r] = '0;
+      end
+    end
+
+    // output mux
+    assign rdata_selected = rdata_line[read_row];
+    assign rdata          = rdata_selected[WIDTH-1:0];
+
+    if (LINE_W > WIDTH) begin : g_pad
+      logic [LINE_W-WIDTH-1:0] rdata_pad_unused;
+      assign rdata_pad_unused = rdata_selected[LINE_W-1:WIDTH];
+    end
+
+  end
+`endif
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  if (DEPTH < 2 ** ADDR_W) begin : g_range_check
+    a_addr_in_range :
+    assert property (@(posedge clk) ce |-> addr < ADDR_W'(DEPTH))
+    else $error("lyr_ram_1p: address %0d past depth %0d", addr, DEPTH);
+  end
+`endif
 
 endmodule

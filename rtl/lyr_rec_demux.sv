@@ -8,22 +8,149 @@ module lyr_rec_demux
     parameter type ack_rec_t   = lyr_pkg::ack_rec_t,
     parameter type build_cmd_t = lyr_pkg::build_cmd_t
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    output logic             active,
+    input  logic clk,
+    input  logic rst_n,
+    output logic active,
 
     input  logic [REC_W-1:0] rec_tdata,
     input  logic             rec_tvalid,
     output logic             rec_tready,
 
-    output logic             ack_valid,
-    output ack_rec_t         ack,
-    input  logic             ack_ready,
-    output logic             build_valid,
-    output build_cmd_t       build,
-    input  logic             build_ready,
+    output logic       ack_valid,
+    output ack_rec_t   ack,
+    input  logic       ack_ready,
+    output logic       build_valid,
+    output build_cmd_t build,
+    input  logic       build_ready,
 
-    output logic             ev_rec_drop
+    output logic ev_rec_drop
 );
+
+  // fields that some record type uses
+  typedef struct packed {
+    logic [7:0]       rtype;
+    logic [7:0]       syndrome;
+    logic [QPN_W-1:0] qpn;
+    logic [PSN_W-1:0] psn;
+    logic [MSN_W-1:0] msn;
+    logic [7:0]       bth_opcode;
+    logic [63:0]      addr;
+    logic [LEN_W-1:0] length;
+    logic [31:0]      lkey;
+  } rec_fields_t;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  rec_t        rec_in;
+  rec_fields_t fields_in;
+  logic        rec_in_unused;
+  logic        held_valid;
+  rec_fields_t held;
+  logic        held_ready;
+
+  assign rec_in               = rec_t'(rec_tdata);
+  assign fields_in.rtype      = rec_in.rtype;
+  assign fields_in.syndrome   = rec_in.syndrome;
+  assign fields_in.qpn        = rec_in.qpn[QPN_W-1:0];
+  assign fields_in.psn        = rec_in.psn;
+  assign fields_in.msn        = rec_in.msn;
+  assign fields_in.bth_opcode = rec_in.bth_opcode;
+  assign fields_in.addr       = rec_in.addr;
+  assign fields_in.length     = rec_in.length;
+  assign fields_in.lkey       = rec_in.lkey;
+
+  // reserved bytes and the QP number above bit 9 are ignored
+  assign rec_in_unused        = ^{rec_in.rsvd0, rec_in.rsvd1, rec_in.rsvd_p, rec_in.qpn[15:QPN_W]};
+
+  lyr_skid #(
+      .T(rec_fields_t)
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rec_tvalid),
+      .in_data  (fields_in),
+      .in_ready (rec_tready),
+      .out_valid(held_valid),
+      .out_data (held),
+      .out_ready(held_ready)
+  );
+
+  // ===========================================================================
+  // Split by type
+  // ===========================================================================
+
+  logic is_ack;
+  logic is_build;
+
+  assign is_ack      = (held.rtype == REC_ACK) || (held.rtype == REC_READ_RSP);
+  assign is_build    = (held.rtype == REC_BUILD_ACK) || (held.rtype == REC_BUILD_RD);
+
+  assign ack_valid   = held_valid & is_ack;
+  assign build_valid = held_valid & is_build;
+  assign ev_rec_drop = held_valid & ~is_ack & ~is_build;
+
+  always_comb begin
+    if (is_ack) held_ready = ack_ready;
+    else if (is_build) held_ready = build_ready;
+    else held_ready = 1'b1;
+  end
+
+  // channel fields
+  always_comb begin
+    ack            = '0;
+    ack.is_rd_rsp  = (held.rtype == REC_READ_RSP);
+    ack.qpn        = held.qpn;
+    ack.psn        = held.psn;
+    ack.syndrome   = held.syndrome;
+    ack.bth_opcode = held.bth_opcode;
+  end
+
+  always_comb begin
+    build          = '0;
+    build.is_read  = (held.rtype == REC_BUILD_RD);
+    build.qpn      = held.qpn;
+    build.psn      = held.psn;
+    build.msn      = held.msn;
+    build.syndrome = held.syndrome;
+    build.addr     = held.addr;
+    build.length   = held.length;
+    build.lkey     = held.lkey;
+  end
+
+  assign active = held_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one target per record
+  a_one_target :
+  assert property (!(ack_valid && build_valid))
+  else $error("lyr_rec_demux: record sent to both queues");
+  a_drop_one_cycle :
+  assert property (ev_rec_drop |-> held_ready)
+  else $error("lyr_rec_demux: dropped record not consumed at once");
+
+  // output handshakes
+  a_ack_held :
+  assert property (ack_valid && !ack_ready |=> ack_valid)
+  else $error("lyr_rec_demux: ACK record dropped while waiting");
+  a_ack_stable :
+  assert property (ack_valid && !ack_ready |=> $stable(ack))
+  else $error("lyr_rec_demux: ACK record changed while waiting");
+  a_build_held :
+  assert property (build_valid && !build_ready |=> build_valid)
+  else $error("lyr_rec_demux: build command dropped while waiting");
+  a_build_stable :
+  assert property (build_valid && !build_ready |=> $stable(build))
+  else $error("lyr_rec_demux: build command changed while waiting");
+`endif
 
 endmodule

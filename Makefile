@@ -1,0 +1,84 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests
+# =============================================================================
+
+TOP          := lyr_rnic_tx
+FILELIST     := rtl/lyr_rnic_tx.f
+MODEL_LIST   := rtl/lyr_asap7_models.f
+WAIVERS      := rtl/lyr_rnic_tx.vlt
+CLOCK_GATE   := lyr_clock_gate
+ASAP7_MODELS := $(shell cat $(MODEL_LIST))
+
+BUILD_DIR    := build
+LINT_DIR     := $(BUILD_DIR)/lint
+ELAB_DIR     := $(BUILD_DIR)/elab
+
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+SLANG        ?= slang
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(LINT_DIR)/verilator $(WAIVERS)
+SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
+
+.PHONY: all lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
+
+all: lint elab test
+
+include tools/flow.mk
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+# every check runs, so that one failure does not hide the others
+lint:
+	@$(MAKE) --no-print-directory -k lint-files lint-verilator lint-slang
+
+# every RTL file is listed once, and every listed file exists
+lint-files:
+	@echo "== lint: file lists"
+	@status=0; \
+	for file in $$(cat $(FILELIST) $(MODEL_LIST)); do \
+	    [ -f "$$file" ] || { echo "listed but missing: $$file"; status=1; }; \
+	done; \
+	for file in rtl/*.sv; do \
+	    [ "$$(grep -cx "$$file" $(FILELIST))" = 1 ] || { echo "not listed once in $(FILELIST): $$file"; status=1; }; \
+	done; \
+	for file in rtl/asap7/*.sv; do \
+	    [ "$$(grep -cx "$$file" $(MODEL_LIST))" = 1 ] || { echo "not listed once in $(MODEL_LIST): $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+lint-verilator:
+	@mkdir -p $(LINT_DIR)
+	@echo "== lint: Verilator, generic build"
+	$(VERILATOR_LINT) -f $(FILELIST)
+	@echo "== lint: Verilator, ASAP7 build"
+	$(VERILATOR_LINT) -DLYR_ASAP7 -f $(MODEL_LIST) -f $(FILELIST)
+
+lint-slang:
+	@echo "== lint: slang, generic build"
+	$(SLANG_LINT) -f $(FILELIST)
+	@echo "== lint: slang, ASAP7 build"
+	$(SLANG_LINT) -DLYR_ASAP7 -f $(MODEL_LIST) -f $(FILELIST)
+
+# =============================================================================
+# Elaboration by the synthesis tool
+# =============================================================================
+
+elab:
+	@$(MAKE) --no-print-directory -k elab-generic elab-asap7
+
+elab-generic elab-asap7: elab-%:
+	@mkdir -p $(ELAB_DIR)
+	$(call synth_elab,$*)
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test:
+	$(PYTHON) dv/run.py all
+
+clean:
+	rm -rf $(BUILD_DIR)

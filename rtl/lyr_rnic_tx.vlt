@@ -1,0 +1,10 @@
+`verilator_config
+// =============================================================================
+// lyr_rnic_tx.vlt : lint waivers for the shipped builds
+// =============================================================================
+
+// Assertions name the reset in disable iff, which reads it as a level. No
+// synthesized logic uses a reset synchronously, so both the unit reset port
+// and the synchronizer flop that drives it at the top are waived.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'"
+lint_off -rule SYNCASYNCNET -file "*lyr_rst_sync.sv" -match "*u_rst_sync.sync_q'"
