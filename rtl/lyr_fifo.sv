@@ -57,7 +57,7 @@ module lyr_fifo #(
 `ifndef SYNTHESIS
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)))
+      $past(rst_n) |-> count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)))
   else $error("lyr_fifo: count out of step");
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH))

@@ -1,0 +1,319 @@
+// =============================================================================
+// lyr_seg_front.sv : grant intake, response queue and context requests
+// =============================================================================
+
+module lyr_seg_front
+  import lyr_pkg::*;
+  import lyr_seg_pkg::*;
+#(
+    parameter lyr_cfg_t CFG = LYR_CFG
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic run,
+    output logic busy,
+
+    // grants
+    input  logic   grant_valid,
+    input  grant_t grant,
+    output logic   grant_ready,
+
+    // QP context, checkout and response reads
+    output logic     qpc_co_valid,
+    output qpc_req_t qpc_co,
+    input  logic     qpc_co_ready,
+
+    // head WQE
+    output logic      head_req_valid,
+    output head_req_t head_req,
+    input  logic      head_req_ready,
+
+    // build commands
+    input  logic             build_valid,
+    input  build_cmd_t       build,
+    output logic             build_ready,
+    output logic       [6:0] rsp_free,
+
+    // tokens to Decide
+    output logic   tok_valid,
+    output token_t tok,
+    input  logic   tok_ready,
+
+    // returns from later stages
+    input logic       ctx_taken,
+    input logic       entry_freed,
+    input logic       mtu_valid,
+    input logic [2:0] mtu_pmtu
+);
+
+  localparam int RQ_DEPTH = CFG.rsp_queue;
+  localparam int RQ_AW = $clog2(RQ_DEPTH);
+  localparam int CMD_W = $bits(build_cmd_t);
+  localparam int CTX_CNT_W = $clog2(SEG_CTX + 1);
+  localparam int ENT_CNT_W = $clog2(SEG_ENTRIES + 1);
+
+  // ===========================================================================
+  // Response queue
+  // ===========================================================================
+
+  logic                   rq_we;
+  logic                   rq_re;
+  logic       [RQ_AW-1:0] rq_wr_ptr;
+  logic       [RQ_AW-1:0] rq_rd_ptr;
+  logic       [  RQ_AW:0] rq_count;
+  logic       [CMD_W-1:0] rq_rdata;
+  build_cmd_t             rq_cmd;
+
+  assign build_ready = run && (rq_count != (RQ_AW + 1)'(RQ_DEPTH));
+  assign rq_we       = build_valid && build_ready;
+  assign rsp_free    = 7'(RQ_DEPTH) - 7'(rq_count);
+  assign rq_cmd      = build_cmd_t'(rq_rdata);
+
+  lyr_ram_1r1w #(
+      .DEPTH(RQ_DEPTH),
+      .WIDTH(CMD_W)
+  ) u_rsp_queue (
+      .clk  (clk),
+      .re   (rq_re),
+      .raddr(rq_rd_ptr),
+      .rdata(rq_rdata),
+      .we   (rq_we),
+      .waddr(rq_wr_ptr),
+      .wdata(build)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_wr_ptr <= '0;
+      rq_rd_ptr <= '0;
+      rq_count  <= '0;
+    end else begin
+      if (rq_we) rq_wr_ptr <= rq_wr_ptr + 1'b1;
+      if (rq_re) rq_rd_ptr <= rq_rd_ptr + 1'b1;
+      rq_count <= rq_count + (RQ_AW + 1)'(rq_we) - (RQ_AW + 1)'(rq_re);
+    end
+  end
+
+  // ===========================================================================
+  // Command being issued
+  // ===========================================================================
+
+  logic                       rc_valid;
+  build_cmd_t                 rc_cmd;
+  logic                       rc_first;
+  logic                       rc_wait_mtu;
+  logic       [PAY_OFS_W-1:0] rc_mtu;
+  logic       [      LEN_W:0] rc_ofs;
+  logic       [    PSN_W-1:0] rc_psn;
+  logic                       rc_load;
+
+  logic                       rc_more;
+  logic                       rc_single;
+  logic                       rc_exhausted;
+  logic                       rc_closing;
+  logic                       rsp_go;
+
+  assign rc_more      = rc_first || (rc_ofs < {1'b0, rc_cmd.length});
+  assign rc_single    = !rc_cmd.is_read || (rc_cmd.length <= LEN_W'(MIN_MTU));
+  assign rc_exhausted = rc_valid && !rc_wait_mtu && !rc_more;
+  assign rc_closing   = rc_exhausted || (rsp_go && rc_first && rc_single);
+
+  assign rq_re        = (rq_count != '0) && !rc_load && (!rc_valid || rc_closing);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_valid    <= 1'b0;
+      rc_first    <= 1'b0;
+      rc_wait_mtu <= 1'b0;
+      rc_load     <= 1'b0;
+      rc_cmd      <= '0;
+      rc_mtu      <= '0;
+      rc_ofs      <= '0;
+      rc_psn      <= '0;
+    end else begin
+      rc_load <= rq_re;
+
+      if (rc_load) begin
+        rc_valid    <= 1'b1;
+        rc_cmd      <= rq_cmd;
+        rc_first    <= 1'b1;
+        rc_wait_mtu <= 1'b0;
+        rc_ofs      <= '0;
+        rc_psn      <= rq_cmd.psn;
+      end else if (rc_closing) begin
+        rc_valid <= 1'b0;
+      end else if (rsp_go) begin
+        rc_psn <= rc_psn + 1'b1;
+        if (rc_first) begin
+          rc_first    <= 1'b0;
+          rc_wait_mtu <= 1'b1;
+        end else begin
+          rc_ofs <= rc_ofs + (LEN_W + 1)'(rc_mtu);
+        end
+      end
+
+      // A Read response longer than the smallest MTU learns its packet size from the
+      // context word of its first packet, so its second packet waits for that word.
+      if (mtu_valid && rc_wait_mtu) begin
+        rc_wait_mtu <= 1'b0;
+        rc_mtu      <= mtu_bytes(pmtu_legal(mtu_pmtu));
+        rc_ofs      <= (LEN_W + 1)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+
+  logic                   co_pend;
+  logic                   hr_pend;
+  logic                   co_free;
+  logic                   hr_free;
+  logic                   tok_in_ready;
+  logic   [CTX_CNT_W-1:0] ctx_used;
+  logic   [ENT_CNT_W-1:0] ent_used;
+  logic                   ctx_room;
+  logic                   ent_room;
+  logic                   gnt_hold;
+  logic                   gnt_can;
+  logic                   rsp_can;
+  logic                   rsp_turn;
+  logic                   gnt_go;
+  logic                   gnt_packet;
+  token_t                 tok_in;
+
+  // Context words and WQE beats are taken as they come, so a grant goes out only with room
+  // for both. A stalled WQE stream could hold up the prefetch unit's release path.
+  assign co_free     = !co_pend || qpc_co_ready;
+  assign hr_free     = !hr_pend || head_req_ready;
+  assign ctx_room    = ctx_used != CTX_CNT_W'(SEG_CTX);
+  assign ent_room    = ent_used != ENT_CNT_W'(SEG_ENTRIES);
+  assign gnt_hold    = grant.kind == GNT_HOLD_ACK;
+
+  assign gnt_can     = tok_in_ready && (gnt_hold || (co_free && hr_free && ctx_room && ent_room));
+  assign rsp_can     = rc_valid && !rc_wait_mtu && rc_more && co_free && tok_in_ready && ctx_room;
+
+  // a waiting response takes every other slot
+  assign grant_ready = run && gnt_can && !(rsp_can && rsp_turn);
+  assign gnt_go      = grant_valid && grant_ready;
+  assign gnt_packet  = gnt_go && !gnt_hold;
+  assign rsp_go      = run && rsp_can && !gnt_go && !(grant_valid && gnt_can && !rsp_turn);
+
+  always_comb begin
+    tok_in = '0;
+    if (rsp_go) begin
+      tok_in.kind      = TK_RESPONSE;
+      tok_in.qpn       = rc_cmd.qpn;
+      tok_in.rsp_first = rc_first;
+      tok_in.rsp_wait  = rc_first && !rc_single;
+      tok_in.rsp_ofs   = rc_ofs[LEN_W-1:0];
+      tok_in.rsp_psn   = rc_psn;
+      tok_in.cmd       = rc_cmd;
+    end else begin
+      tok_in.kind = gnt_hold ? TK_HOLD_ACK : TK_PACKET;
+      tok_in.qpn  = grant.qpn;
+    end
+  end
+
+  logic [$clog2(SEG_TOKENS + 1)-1:0] token_count_unused;
+
+  lyr_fifo #(
+      .T    (token_t),
+      .DEPTH(SEG_TOKENS)
+  ) u_tokens (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gnt_go || rsp_go),
+      .in_data  (tok_in),
+      .in_ready (tok_in_ready),
+      .out_valid(tok_valid),
+      .out_data (tok),
+      .out_ready(tok_ready),
+      .count    (token_count_unused)
+  );
+
+  // ===========================================================================
+  // Context and head WQE requests
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      co_pend  <= 1'b0;
+      hr_pend  <= 1'b0;
+      qpc_co   <= '0;
+      head_req <= '0;
+      rsp_turn <= 1'b0;
+      ctx_used <= '0;
+      ent_used <= '0;
+    end else begin
+      if (gnt_packet) begin
+        co_pend      <= 1'b1;
+        qpc_co.op    <= QPC_CHECKOUT;
+        qpc_co.qpn   <= grant.qpn;
+        hr_pend      <= 1'b1;
+        head_req.qpn <= grant.qpn;
+      end else begin
+        if (rsp_go) begin
+          co_pend    <= 1'b1;
+          qpc_co.op  <= QPC_READ;
+          qpc_co.qpn <= rc_cmd.qpn;
+        end else if (qpc_co_ready) begin
+          co_pend <= 1'b0;
+        end
+        if (head_req_ready) hr_pend <= 1'b0;
+      end
+
+      if (gnt_go) rsp_turn <= 1'b1;
+      else if (rsp_go) rsp_turn <= 1'b0;
+
+      ctx_used <= ctx_used + CTX_CNT_W'(gnt_packet || rsp_go) - CTX_CNT_W'(ctx_taken);
+      ent_used <= ent_used + ENT_CNT_W'(gnt_packet) - ENT_CNT_W'(entry_freed);
+    end
+  end
+
+  assign qpc_co_valid = co_pend;
+  assign head_req_valid = hr_pend;
+
+  assign busy = co_pend || hr_pend || tok_valid || rc_valid || rc_load || (rq_count != '0)
+      || (ctx_used != '0) || (ent_used != '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_co_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) qpc_co_valid && !qpc_co_ready |=>
+      qpc_co_valid && $stable(
+      qpc_co
+  ))
+  else $error("lyr_seg_front: context request changed before it was taken");
+  a_hr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) head_req_valid && !head_req_ready |=>
+      head_req_valid && $stable(
+      head_req
+  ))
+  else $error("lyr_seg_front: head request changed before it was taken");
+  a_grant_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |->
+      grant.kind inside {GNT_PACKET, GNT_HOLD_ACK})
+  else $error("lyr_seg_front: unknown grant kind");
+  a_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gnt_go && rsp_go))
+  else $error("lyr_seg_front: two tokens in one cycle");
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_count <= (RQ_AW + 1)'(RQ_DEPTH))
+  else $error("lyr_seg_front: response queue count out of range");
+  a_ctx_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_taken |-> ctx_used != '0)
+  else $error("lyr_seg_front: context taken that was never requested");
+  a_entry_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_freed |-> ent_used != '0)
+  else $error("lyr_seg_front: WQE entry freed that was never reserved");
+  a_no_input_in_reset :
+  assert property (@(posedge clk) !run |-> !grant_ready && !build_ready)
+  else $error("lyr_seg_front: input accepted before the unit is running");
+`endif
+
+endmodule
