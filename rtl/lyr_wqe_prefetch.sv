@@ -57,4 +57,797 @@ module lyr_wqe_prefetch
     output logic                  release_ready
 );
 
+  localparam int SLOTS = CFG.wqe_slots;
+  localparam int SL_W = $clog2(SLOTS);
+  localparam int POS = CFG.qp_slot_cap;
+  localparam int POS_W = $clog2(POS);
+  localparam int FREE_W = $clog2(SLOTS + 1);
+  localparam int READY = 8;
+  localparam int READY_W = $clog2(READY + 1);
+  localparam int WQE_MAX = 4;
+  localparam int FETCH_IDS = 4;
+  localparam int FID_W = 2;
+  localparam int RING_W = 128;
+  localparam int BASE_W = 56;
+  localparam int SOURCES = 5;
+
+  // slots are placed by ring index modulo the cap
+  if (POS != (1 << POS_W)) begin : g_cap_check
+    $error("lyr_wqe_prefetch: the per-QP slot cap must be a power of two");
+  end
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  // values double as arbiter source numbers
+  typedef enum logic [2:0] {
+    OP_DONE  = 3'd0,
+    OP_REL   = 3'd1,
+    OP_CFG   = 3'd2,
+    OP_DB    = 3'd3,
+    OP_FETCH = 3'd4
+  } op_e;
+
+  typedef struct packed {
+    op_e               kind;
+    logic [QPN_W-1:0]  qpn;
+    logic [WIDX_W-1:0] idx;       // doorbell PI or ring start index
+    logic [BASE_W-1:0] base;
+    logic [3:0]        log_size;
+    logic [FID_W-1:0]  fid;
+  } op_t;
+
+  // ===========================================================================
+  // Run enable
+  // ===========================================================================
+
+  logic run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run <= 1'b0;
+    else run <= 1'b1;
+  end
+
+  // ===========================================================================
+  // Input registers
+  // ===========================================================================
+
+  logic       in_db_valid;
+  doorbell_t  in_db;
+  logic       in_db_ready;
+  logic       in_cfg_valid;
+  ring_cfg_t  in_cfg;
+  logic       in_cfg_taken;
+  logic       in_fetch_valid;
+  fetch_req_t in_fetch;
+  logic       in_fetch_ready;
+  logic       in_rel_valid;
+  release_t   in_rel;
+  logic       in_rel_ready;
+  logic       in_head_valid;
+  head_req_t  in_head;
+  logic       in_head_ready;
+
+  lyr_skid #(
+      .T(doorbell_t)
+  ) u_db_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (db_valid),
+      .in_data  (db),
+      .in_ready (db_ready),
+      .out_valid(in_db_valid),
+      .out_data (in_db),
+      .out_ready(in_db_ready)
+  );
+
+  // A ring configuration is held here and acknowledged only once it is applied, so that the
+  // registers release their hold on the QP after its slots are dropped and has_work is cleared.
+  logic cfg_done;
+  logic cfg_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cfg_valid   <= 1'b0;
+      cfg_busy       <= 1'b0;
+      ring_cfg_ready <= 1'b0;
+    end else begin
+      ring_cfg_ready <= cfg_done;
+      if (ring_cfg_ready) in_cfg_valid <= 1'b0;
+      else if (ring_cfg_valid && run) in_cfg_valid <= 1'b1;
+      if (ring_cfg_ready) cfg_busy <= 1'b0;
+      else if (in_cfg_taken) cfg_busy <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_cfg_valid && !in_cfg_valid && !ring_cfg_ready) in_cfg <= ring_cfg;
+  end
+
+  lyr_skid #(
+      .T(fetch_req_t)
+  ) u_fetch_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fetch_req_valid),
+      .in_data  (fetch_req),
+      .in_ready (fetch_req_ready),
+      .out_valid(in_fetch_valid),
+      .out_data (in_fetch),
+      .out_ready(in_fetch_ready)
+  );
+
+  lyr_skid #(
+      .T(release_t)
+  ) u_rel_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_valid),
+      .in_data  (rel),
+      .in_ready (release_ready),
+      .out_valid(in_rel_valid),
+      .out_data (in_rel),
+      .out_ready(in_rel_ready)
+  );
+
+  lyr_skid #(
+      .T(head_req_t)
+  ) u_head_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_req_valid),
+      .in_data  (head_req),
+      .in_ready (head_req_ready),
+      .out_valid(in_head_valid),
+      .out_data (in_head),
+      .out_ready(in_head_ready)
+  );
+
+  // read data is always taken, so a plain register stage is enough
+  logic   in_r_valid;
+  axi_r_t in_r;
+
+  assign r_ready = run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_r_valid <= 1'b0;
+    else in_r_valid <= r_valid & r_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && r_ready) in_r <= r;
+  end
+
+  // ===========================================================================
+  // Fetches in flight
+  // ===========================================================================
+
+  logic [FETCH_IDS-1:0] fetch_busy;
+  logic [FETCH_IDS-1:0] fetch_stale;
+  logic [QPN_W-1:0]     fetch_qpn    [FETCH_IDS];
+  logic [SL_W-1:0]      fetch_slot   [FETCH_IDS][WQE_MAX];
+  logic [2:0]           fetch_count      [FETCH_IDS];
+  logic [2:0]           fetch_beat   [FETCH_IDS];
+  logic                 id_any;
+  logic [FID_W-1:0]     id_pick;
+
+  always_comb begin
+    id_any  = 1'b0;
+    id_pick = '0;
+    for (int k = FETCH_IDS - 1; k >= 0; k--) begin
+      if (!fetch_busy[k]) begin
+        id_any  = 1'b1;
+        id_pick = FID_W'(k);
+      end
+    end
+  end
+
+  // returned fetches wait here for the pipeline
+  logic                           done_valid;
+  logic [FID_W-1:0]               done_fid;
+  logic                           done_ready;
+  logic                           done_push;
+  logic                           done_in_ready;
+  logic [$clog2(FETCH_IDS+1)-1:0] done_count;
+
+  lyr_fifo #(
+      .T    (logic [FID_W-1:0]),
+      .DEPTH(FETCH_IDS)
+  ) u_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_push),
+      .in_data  (in_r.id[FID_W-1:0]),
+      .in_ready (done_in_ready),
+      .out_valid(done_valid),
+      .out_data (done_fid),
+      .out_ready(done_ready),
+      .count    (done_count)
+  );
+
+  // ===========================================================================
+  // Stage 0: pick one operation
+  // ===========================================================================
+
+  logic               s1_valid;
+  op_t                s1_op;
+  logic               s2_valid;
+  op_t                s2_op;
+  logic               s3_valid;
+  op_e                s3_kind;
+  logic [QPN_W-1:0]   s3_qpn;
+  logic [FID_W-1:0]   s3_fid;
+  logic               s3_ram_write;
+  logic [RING_W-1:0]  s3_ring;
+  logic [ADDR_W-1:0]  s3_addr;
+  logic [2:0]         s3_n;
+  logic               s3_more;
+  logic               s3_wait_cap;
+  logic               s3_wait_free;
+  logic               s3_starve;
+  logic [1:0]         s3_need;
+  logic [SL_W-1:0]    s3_head_slot;
+  logic               s3_alloc_head;
+  logic [WIDX_W-1:0]  s3_idx              [WQE_MAX];
+  logic               s3_db_need;
+  logic [POS-1:0]     s3_pos_free;
+  logic [POS_W:0]     s3_pos_freed;
+  logic               s3_head_en;
+  logic [POS_W-1:0]   s3_head_pos;
+  logic               s3_has_work;
+  logic               s3_announce;
+
+  logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0] src_ram;
+  logic [QPN_W-1:0]   src_qpn   [SOURCES];
+  logic [SOURCES-1:0] src_elig;
+  logic [SOURCES-1:0] grant;
+  logic [2:0]         rr_ptr;
+  logic [2:0]         pick;
+  logic               pick_any;
+  op_t                s0_op;
+
+  assign src_valid[OP_DONE]  = done_valid;
+  assign src_valid[OP_REL]   = in_rel_valid;
+  assign src_valid[OP_CFG]   = in_cfg_valid & ~cfg_busy;
+  assign src_valid[OP_DB]    = in_db_valid;
+  assign src_valid[OP_FETCH] = in_fetch_valid & id_any;
+
+  assign src_ram = SOURCES'(1 << OP_CFG) | SOURCES'(1 << OP_DB) | SOURCES'(1 << OP_FETCH);
+
+  assign src_qpn[OP_DONE]  = fetch_qpn[done_fid];
+  assign src_qpn[OP_REL]   = in_rel.qpn;
+  assign src_qpn[OP_CFG]   = in_cfg.qpn;
+  assign src_qpn[OP_DB]    = in_db.qpn;
+  assign src_qpn[OP_FETCH] = in_fetch.qpn;
+
+  // An operation waits while an earlier one of its QP is in stage 1 or 2, so its view and its ring
+  // entry already hold that operation's commit. Ring reads are issued here and writes in stage 3, so a
+  // ring operation also waits out a stage-3 write.
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      src_elig[s] = src_valid[s] & ~(s1_valid & (s1_op.qpn == src_qpn[s]))
+          & ~(s2_valid & (s2_op.qpn == src_qpn[s])) & ~(src_ram[s] & s3_ram_write);
+    end
+  end
+
+  // round robin from the pointer
+  always_comb begin
+    pick_any = 1'b0;
+    pick     = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (src_elig[s]) begin
+        pick_any = 1'b1;
+        pick     = 3'(s);
+      end
+    end
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (src_elig[s] && 3'(s) >= rr_ptr) pick = 3'(s);
+    end
+    grant = pick_any ? SOURCES'(1 << pick) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_ptr <= '0;
+    else if (pick_any) rr_ptr <= (pick == 3'(SOURCES - 1)) ? '0 : pick + 1'b1;
+  end
+
+  assign done_ready     = grant[OP_DONE];
+  assign in_rel_ready   = grant[OP_REL];
+  assign in_cfg_taken   = grant[OP_CFG];
+  assign in_db_ready    = grant[OP_DB];
+  assign in_fetch_ready = grant[OP_FETCH];
+
+  always_comb begin
+    s0_op      = '0;
+    s0_op.kind = op_e'(pick);
+    for (int k = 0; k < SOURCES; k++) begin
+      if (grant[k]) s0_op.qpn = src_qpn[k];
+    end
+    s0_op.idx      = (pick == OP_CFG) ? in_cfg.start_idx : in_db.pi;
+    s0_op.base     = in_cfg.base;
+    s0_op.log_size = in_cfg.log_size;
+    s0_op.fid      = (pick == OP_DONE) ? done_fid : id_pick;
+  end
+
+  // ===========================================================================
+  // Ring table
+  // ===========================================================================
+
+  logic              ram_ce;
+  logic              ram_we;
+  logic [QPN_W-1:0]  ram_addr;
+  logic [RING_W-1:0] ram_wdata;
+  logic [RING_W-1:0] ram_rdata;
+
+  assign ram_ce    = s3_ram_write | grant[OP_DB] | grant[OP_FETCH];
+  assign ram_we    = s3_ram_write;
+  assign ram_addr  = s3_ram_write ? s3_qpn : s0_op.qpn;
+  assign ram_wdata = s3_ring;
+
+  lyr_ram_1p #(
+      .DEPTH(CFG.num_qp),
+      .WIDTH(RING_W)
+  ) u_ring_ram (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Stage 1: read data and QP view
+  // ===========================================================================
+
+  logic [RING_W-1:0] s2_ring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= pick_any;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_any) s1_op <= s0_op;
+    if (s1_valid) s2_op <= s1_op;
+    if (s1_valid && (s1_op.kind == OP_DB || s1_op.kind == OP_FETCH)) s2_ring <= ram_rdata;
+  end
+
+  logic                   view_head_found;
+  logic [SL_W-1:0]        view_head_slot;
+  logic [POS_W-1:0]       view_head_pos;
+  logic                   view_head_announced;
+  logic [POS-1:0]         view_alloc;
+  logic [POS-1:0]         view_valid;
+  logic [2:0]             view_cnt            [POS];
+  logic [FREE_W-1:0]      free_count;
+  logic [READY_W-1:0]     ready_count;
+  logic [SL_W-1:0]        ready_slot          [WQE_MAX];
+
+  // ===========================================================================
+  // Stage 2: decide
+  // ===========================================================================
+
+  lyr_wqe_prefetch_decide #(
+      .CFG(CFG)
+  ) u_decide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s2_valid           (s2_valid),
+      .s2_fetch           (s2_op.kind == OP_FETCH),
+      .s2_db              (s2_op.kind == OP_DB),
+      .s2_cfg             (s2_op.kind == OP_CFG),
+      .s2_rel             (s2_op.kind == OP_REL),
+      .s2_idx             (s2_op.idx),
+      .s2_base            (s2_op.base),
+      .s2_log_size        (s2_op.log_size),
+      .s2_ring            (s2_ring),
+      .view_head_found    (view_head_found),
+      .view_head_slot     (view_head_slot),
+      .view_head_pos      (view_head_pos),
+      .view_head_announced(view_head_announced),
+      .view_alloc         (view_alloc),
+      .view_valid         (view_valid),
+      .view_cnt           (view_cnt),
+      .free_count         (free_count),
+      .ready_count        (ready_count),
+      .s3_ram_write       (s3_ram_write),
+      .s3_ring            (s3_ring),
+      .s3_n               (s3_n),
+      .s3_addr            (s3_addr),
+      .s3_more            (s3_more),
+      .s3_wait_cap        (s3_wait_cap),
+      .s3_wait_free       (s3_wait_free),
+      .s3_starve          (s3_starve),
+      .s3_need            (s3_need),
+      .s3_head_slot       (s3_head_slot),
+      .s3_alloc_head      (s3_alloc_head),
+      .s3_idx             (s3_idx),
+      .s3_db_need         (s3_db_need),
+      .s3_pos_free        (s3_pos_free),
+      .s3_pos_freed       (s3_pos_freed),
+      .s3_head_en         (s3_head_en),
+      .s3_head_pos        (s3_head_pos),
+      .s3_has_work        (s3_has_work),
+      .s3_announce        (s3_announce)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s3_valid <= 1'b0;
+    else s3_valid <= s2_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_kind <= s2_op.kind;
+      s3_qpn  <= s2_op.qpn;
+      s3_fid  <= s2_op.fid;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: commit
+  // ===========================================================================
+
+  logic is_fetch;
+  logic is_db;
+  logic is_cfg;
+  logic is_rel;
+  logic is_done;
+  logic done_stale;
+  logic query_cap;
+  logic query_free;
+
+  assign is_fetch   = s3_valid & (s3_kind == OP_FETCH);
+  assign is_db      = s3_valid & (s3_kind == OP_DB);
+  assign is_cfg     = s3_valid & (s3_kind == OP_CFG);
+  assign cfg_done   = is_cfg;
+  assign is_rel     = s3_valid & (s3_kind == OP_REL);
+  assign is_done    = s3_valid & (s3_kind == OP_DONE);
+  assign done_stale = fetch_stale[s3_fid];
+
+  // fetch request
+  axi_ar_t                        ar_in;
+  logic                           ar_push;
+  logic                           ar_in_ready;
+  logic [$clog2(FETCH_IDS+1)-1:0] ar_count;
+
+  assign ar_push = is_fetch & (s3_n != '0);
+
+  always_comb begin
+    ar_in      = '0;
+    ar_in.id   = AXI_ID_WQE_BASE + AXI_ID_W'(s3_fid);
+    ar_in.addr = s3_addr;
+    ar_in.len  = 8'({s3_n, 1'b0} - 4'd1);
+    ar_in.user = '0;
+  end
+
+  lyr_fifo #(
+      .T    (axi_ar_t),
+      .DEPTH(FETCH_IDS)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push),
+      .in_data  (ar_in),
+      .in_ready (ar_in_ready),
+      .out_valid(ar_valid),
+      .out_data (ar),
+      .out_ready(ar_ready),
+      .count    (ar_count)
+  );
+
+  // fetch needed again, and waiters woken
+  logic             commit_need;
+  logic             reserve_wake_valid;
+  logic [QPN_W-1:0] reserve_wake_qpn;
+  logic             reserve_wake_ready;
+  logic             free_wake_valid;
+  logic [QPN_W-1:0] free_wake_qpn;
+  logic             free_wake_ready;
+
+  assign commit_need = (is_db & s3_db_need) | (is_fetch & (s3_n != '0) & s3_more)
+      | (is_rel & query_cap) | (is_done & ~done_stale & query_free);
+
+  assign reserve_wake_ready = ~commit_need;
+  assign free_wake_ready    = ~commit_need & ~reserve_wake_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_need_valid <= 1'b0;
+      fetch_need_qpn   <= '0;
+    end else begin
+      fetch_need_valid <= commit_need | reserve_wake_valid | free_wake_valid;
+      if (commit_need) fetch_need_qpn <= s3_qpn;
+      else if (reserve_wake_valid) fetch_need_qpn <= reserve_wake_qpn;
+      else if (free_wake_valid) fetch_need_qpn <= free_wake_qpn;
+    end
+  end
+
+  // has-work updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_upd_valid <= 1'b0;
+      work_upd       <= '0;
+    end else begin
+      work_upd_valid      <= is_cfg | is_rel | (is_done & ~done_stale & s3_announce);
+      work_upd            <= '0;
+      work_upd.qpn        <= s3_qpn;
+      work_upd.has_work   <= (is_rel & s3_has_work) | is_done;
+      work_upd.clear_busy <= is_rel;
+    end
+  end
+
+  // fetch entries
+  logic [2:0]       r_beat;
+  logic [FID_W-1:0] r_fid;
+  logic             r_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_busy  <= '0;
+      fetch_stale <= '0;
+    end else begin
+      if (grant[OP_FETCH]) begin
+        fetch_busy[id_pick]  <= 1'b1;
+        fetch_stale[id_pick] <= 1'b0;
+      end
+      if (is_fetch && s3_n == '0) fetch_busy[s3_fid] <= 1'b0;
+      if (is_done) fetch_busy[s3_fid] <= 1'b0;
+      for (int k = 0; k < FETCH_IDS; k++) begin
+        if (is_cfg && fetch_busy[k] && fetch_qpn[k] == s3_qpn) fetch_stale[k] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant[OP_FETCH]) fetch_qpn[id_pick] <= in_fetch.qpn;
+    if (ar_push) begin
+      fetch_count[s3_fid] <= s3_n;
+      fetch_beat[s3_fid]  <= '0;
+      for (int j = 0; j < WQE_MAX; j++) fetch_slot[s3_fid][j] <= ready_slot[j];
+    end
+    if (r_take) fetch_beat[r_fid] <= r_beat + 1'b1;
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic [SL_W-1:0]   r_slot;
+  logic              buf_we;
+  logic [SL_W:0]     buf_waddr;
+  logic [7:0]        r_count_byte;
+  logic [2:0]        r_count;
+
+  assign r_take       = in_r_valid;
+  assign r_fid        = in_r.id[FID_W-1:0];
+  assign r_beat       = fetch_beat[r_fid];
+  assign r_slot       = fetch_slot[r_fid][r_beat[2:1]];
+  assign buf_we       = r_take & ~fetch_stale[r_fid];
+  assign buf_waddr    = {r_slot, r_beat[0]};
+  assign done_push    = r_take & in_r.last;
+
+  // slot_count of a WQE, 0 read as 1 and anything past 4 as 4
+  assign r_count_byte = in_r.data[23:16];
+  assign r_count = (r_count_byte == 8'd0) ? 3'd1
+      : (r_count_byte > 8'(WQE_MAX)) ? 3'(WQE_MAX) : r_count_byte[2:0];
+
+  // ===========================================================================
+  // Slot table
+  // ===========================================================================
+
+  logic [SLOTS-1:0]   slot_live;
+  logic [SLOTS-1:0]   slot_head;
+  logic [QPN_W-1:0]   slot_qpn            [SLOTS];
+  logic [WIDX_W-1:0]  slot_idx            [SLOTS];
+  logic [2:0]         slot_cnt            [SLOTS];
+  logic [SLOTS-1:0]   slot_valid;
+  logic [WQE_MAX-1:0] stale_mask;
+  logic               slots_active;
+
+  always_comb begin
+    for (int j = 0; j < WQE_MAX; j++) stale_mask[j] = 3'(j) < fetch_count[s3_fid];
+  end
+
+  lyr_wqe_prefetch_slots #(
+      .CFG(CFG)
+  ) u_slots (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             (slots_active),
+      .query_valid        (s1_valid),
+      .query_qpn          (s1_op.qpn),
+      .view_head_found    (view_head_found),
+      .view_head_slot     (view_head_slot),
+      .view_head_pos      (view_head_pos),
+      .view_head_announced(view_head_announced),
+      .view_alloc         (view_alloc),
+      .view_valid         (view_valid),
+      .view_cnt           (view_cnt),
+      .free_count         (free_count),
+      .ready_count        (ready_count),
+      .ready_slot         (ready_slot),
+      .alloc_en           (ar_push),
+      .alloc_n            (s3_n),
+      .alloc_qpn          (s3_qpn),
+      .alloc_idx          (s3_idx),
+      .alloc_head         (s3_alloc_head),
+      .alloc_fid          (s3_fid),
+      .starve_en          (is_fetch & s3_starve),
+      .starve_slot        (s3_head_slot),
+      .starve_need        (s3_need),
+      .pos_en             (is_rel | is_cfg),
+      .pos_qpn            (s3_qpn),
+      .pos_free           (s3_pos_free),
+      .pos_freed          (s3_pos_freed),
+      .pos_stale_rest     (is_cfg),
+      .pos_head_en        (is_rel & s3_head_en),
+      .pos_head           (s3_head_pos),
+      .pos_head_announce  (s3_has_work),
+      .stale_en           (is_done & done_stale),
+      .stale_fid          (s3_fid),
+      .stale_slot         (fetch_slot[s3_fid]),
+      .stale_mask         (stale_mask),
+      .announce_en        (is_done & ~done_stale & s3_announce),
+      .announce_slot      (s3_head_slot),
+      .cnt_we             (buf_we & ~r_beat[0]),
+      .cnt_slot           (r_slot),
+      .cnt_value          (r_count),
+      .valid_we           (buf_we & r_beat[0]),
+      .valid_slot         (r_slot),
+      .wake_valid         (reserve_wake_valid),
+      .wake_qpn           (reserve_wake_qpn),
+      .wake_ready         (reserve_wake_ready),
+      .slot_live          (slot_live),
+      .slot_head          (slot_head),
+      .slot_qpn           (slot_qpn),
+      .slot_idx           (slot_idx),
+      .slot_cnt           (slot_cnt),
+      .slot_valid         (slot_valid)
+  );
+
+  // ===========================================================================
+  // Waiting QPs
+  // ===========================================================================
+
+  logic wait_active;
+
+  lyr_wqe_prefetch_wait #(
+      .CFG(CFG)
+  ) u_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (wait_active),
+      .query_qpn (s3_qpn),
+      .query_cap (query_cap),
+      .query_free(query_free),
+      .upd_qpn   (s3_qpn),
+      .set_cap   (is_fetch & s3_wait_cap),
+      .clr_cap   (is_cfg | (is_rel & query_cap)),
+      .set_free  (is_fetch & s3_wait_free),
+      .clr_free  (is_cfg | (is_done & ~done_stale & query_free)),
+      .free_count(free_count),
+      .wake_valid(free_wake_valid),
+      .wake_qpn  (free_wake_qpn),
+      .wake_ready(free_wake_ready)
+  );
+
+  // ===========================================================================
+  // WQE buffer and head stream
+  // ===========================================================================
+
+  logic              buf_re;
+  logic [SL_W:0]     buf_raddr;
+  logic [DATA_W-1:0] buf_rdata;
+  logic              stream_active;
+
+  lyr_ram_1r1w #(
+      .DEPTH(2 * SLOTS),
+      .WIDTH(DATA_W)
+  ) u_wqe_ram (
+      .clk  (clk),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata(in_r.data)
+  );
+
+  lyr_wqe_prefetch_stream #(
+      .CFG       (CFG),
+      .head_req_t(head_req_t),
+      .wqe_beat_t(wqe_beat_t)
+  ) u_stream (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .active        (stream_active),
+      .head_req_valid(in_head_valid),
+      .head_req      (in_head),
+      .head_req_ready(in_head_ready),
+      .wqe_valid     (wqe_valid),
+      .wqe           (wqe),
+      .wqe_ready     (wqe_ready),
+      .slot_live     (slot_live),
+      .slot_head     (slot_head),
+      .slot_qpn      (slot_qpn),
+      .slot_idx      (slot_idx),
+      .slot_cnt      (slot_cnt),
+      .slot_valid    (slot_valid),
+      .buf_re        (buf_re),
+      .buf_raddr     (buf_raddr),
+      .buf_rdata     (buf_rdata)
+  );
+
+  // one more clock after a commit lets the wake pickers see the new slot state
+  logic commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_q <= 1'b0;
+    else commit_q <= s3_valid;
+  end
+
+  assign active = in_db_valid | in_cfg_valid | in_fetch_valid | in_rel_valid | in_head_valid
+      | in_r_valid | s1_valid | s2_valid | s3_valid | commit_q | done_valid | (|fetch_busy)
+      | ar_valid | work_upd_valid | fetch_need_valid | stream_active | slots_active | wait_active;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> 13'(ar.addr[11:0]) + (13'(ar.len) + 13'd1) * 13'd32 <= 13'd4096)
+  else $error("lyr_wqe_prefetch: WQE fetch crosses 4 KB");
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar.len[0] && ar.len < 8'd8)
+  else $error("lyr_wqe_prefetch: WQE fetch length");
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar
+  ))
+  else $error("lyr_wqe_prefetch: AR changed under backpressure");
+  a_ar_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ar_count) <= $countones(fetch_busy))
+  else $error("lyr_wqe_prefetch: more fetch requests queued than in flight");
+  a_done_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(done_count) <= $countones(fetch_busy))
+  else $error("lyr_wqe_prefetch: more returned fetches than in flight");
+  a_r_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) in_r_valid |-> in_r.resp == 2'b00)
+  else $error("lyr_wqe_prefetch: error response on a WQE fetch");
+  a_ar_space :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> ar_in_ready)
+  else $error("lyr_wqe_prefetch: AR queue overflow");
+  a_done_space :
+  assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_in_ready)
+  else $error("lyr_wqe_prefetch: returned-fetch queue overflow");
+  a_r_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_r_valid |-> in_r.id[AXI_ID_W-1:FID_W] == AXI_ID_WQE_BASE[AXI_ID_W-1:FID_W]
+      && fetch_busy[r_fid])
+  else $error("lyr_wqe_prefetch: read data for no fetch in flight");
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_r_valid |-> in_r.last == (r_beat == {fetch_count[r_fid][1:0] - 2'd1, 1'b1}))
+  else $error("lyr_wqe_prefetch: read burst length differs from the fetch");
+  a_cfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_cfg_valid |-> ring_cfg_valid)
+  else $error("lyr_wqe_prefetch: ring_cfg withdrawn before it was taken");
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run |-> !db_ready && !ring_cfg_ready && !fetch_req_ready && !release_ready && !r_ready)
+  else $error("lyr_wqe_prefetch: transfer accepted in reset");
+`endif
+
 endmodule
