@@ -41,9 +41,7 @@ package lyr_pkg;
   // ===========================================================================
 
   localparam int QPN_W = $clog2(LYR_CFG.num_qp);
-  localparam int SLOT_W = $clog2(LYR_CFG.wqe_slots);
   localparam int TAG_W = $clog2(LYR_CFG.read_tags);
-  localparam int TRK_W = $clog2(LYR_CFG.track_entries);
   localparam int CRED_W = $clog2(LYR_CFG.psn_credits) + 1;
   localparam int CQN_W = $clog2(LYR_CFG.num_cq);
   localparam int PSN_W = 24;
@@ -60,7 +58,6 @@ package lyr_pkg;
   localparam int AXI_USER_W = 32;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
-  localparam int RD_MAX_RSP = 256;
   localparam int PAY_OFS_W = 13;
 
   // ===========================================================================
