@@ -70,7 +70,7 @@ IDs and user values in the following table.
 | WQE fetch         | 32 to 35   | 0                  | 2 to 8 beats, never across a 256-byte      |
 |                   |            |                    | boundary                                   |
 +-------------------+------------+--------------------+--------------------------------------------+
-| completion write  | 0          | 0                  | 1 beat, 32 strobes set on one 32-byte half |
+| completion write  | 0          | 0                  | 1 beat, all 32 strobes set                 |
 +-------------------+------------+--------------------+--------------------------------------------+
 
 Read data may return out of order across IDs and in order within an ID. A read response other than OKAY on
@@ -134,7 +134,7 @@ following table. The remaining 32 bytes of the first slot and all 64 bytes of ea
 +--------+------+---------------+------------------------------------------------------------------+
 | 1      | 1    | flags         | bit 0 INLINE, bit 1 SOLICITED; other bits ignored                |
 +--------+------+---------------+------------------------------------------------------------------+
-| 2      | 1    | slot_count    | 1 to 4 (0 is taken as 1)                                         |
+| 2      | 1    | slot_count    | 1 to 4 (0 is taken as 1, above 4 as 4)                           |
 +--------+------+---------------+------------------------------------------------------------------+
 | 3      | 1    | sge_count     | 0 to 14, ignored when INLINE is set                              |
 +--------+------+---------------+------------------------------------------------------------------+
@@ -153,8 +153,9 @@ following table. The remaining 32 bytes of the first slot and all 64 bytes of ea
 
 The data area is WQE bytes 32 to ``64 * slot_count - 1``. SGE *k* is at WQE byte ``32 + 16k`` and holds an
 8-byte address, a 4-byte length and a 4-byte lkey. With INLINE set, the payload is WQE bytes 32 to
-``32 + length - 1``, and length must be at most 224 and at most ``64 * slot_count - 32``. Otherwise the
-payload is the concatenation of the SGEs, whose lengths must add up to the message length. SGEs of length 0
+``32 + length - 1``, and length must be at most 224 (a larger value is taken as 224) and at most
+``64 * slot_count - 32``. Otherwise the payload is the concatenation of the SGEs, whose lengths must add up
+to the message length. If they add up to less, the last SGE is read on past its end. SGEs of length 0
 are skipped. SGE addresses have no alignment requirement, and an SGE may cross any 4 KB boundary. For a Read
 the SGEs name where the response data will be written by the receive side, and the block does not read them.
 
@@ -206,7 +207,7 @@ The status codes are listed in the following table.
 4.4 Completion queue
 --------------------
 
-A CQ is a ring of 2^n CQEs (n from 4 to 16) at a 32-byte aligned base. The block writes CQE *i* at
+A CQ is a ring of 2^n CQEs (n from 4 to 15) at a 32-byte aligned base. The block writes CQE *i* at
 ``base + 32 * (i mod size)`` with the producer index PI, and software reports what it consumed by writing
 the consumer index CI. Both are 16-bit free-running counts. The CQ is full when ``PI - CI`` (mod 2^16)
 equals its size. A completion for a full CQ waits, and while it waits no later completion is written,
@@ -269,8 +270,8 @@ in the following table.
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x1004 + 32n    | CQn_BASE_HI      | RW     | 0         | CQ n base [63:32]                            |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x1008 + 32n    | CQn_LOG_SIZE     | RW     | 4         | [4:0] log2 of the CQ size; a write also sets |
-|                 |                  |        |           | PI and CI to 0 and the phase to 1            |
+| 0x1008 + 32n    | CQn_LOG_SIZE     | RW     | 4         | [4:0] log2 of the CQ size, 4 to 15; a write  |
+|                 |                  |        |           | also sets PI and CI to 0 and the phase to 1  |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x100C + 32n    | CQn_CI           | RW     | 0         | [15:0] consumer index                        |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
@@ -420,8 +421,10 @@ CNT_REC_DROP.
 
 ACK and READ_RSP records go to a queue of the retransmit unit, and build commands to a 64-entry response
 queue. A record waits (``tready`` low) while its queue is full. The record source must keep at most 64
-build commands outstanding, counted from acceptance until their last packet has left the block. RSP_FREE
-reads the free entries. With that rule, build commands never stall ACK records.
+build commands outstanding, counted from acceptance until their first packet has been issued. RSP_FREE
+reads the free entries of the response queue, so a source that sends a build command only while RSP_FREE,
+less the commands it sent since reading it, is above zero keeps the rule. With that rule, build commands
+never stall ACK records.
 
 8. Packets
 ==========
