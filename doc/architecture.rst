@@ -60,9 +60,13 @@ bit per QP. The fetch picker serves those bits round robin. A fetch reads the ri
 free slots, links them into the QP's slot queue in ring order and issues one AXI read. A fetch ends at the
 ring end and at each 256-byte boundary, and ring bases are 256-byte aligned, so no burst crosses 4 KB. Each
 slot is marked valid when its data arrives, and a WQE is complete when all its slots are valid, whatever order
-the fetches return in. A QP may hold 16 slots. A fetch for a QP that holds no incomplete head WQE starts only
-while more than four slots are free, so the last four slots can always complete a head WQE that straddles two
-fetches. Each fetch carries the QP's fetch generation, and data returning with an old generation is dropped.
+the fetches return in. A QP may hold 16 slots. A fetch for a QP that holds no incomplete head WQE may take
+only slots beyond the last four free ones. A QP whose head slot has arrived but lacks m slots may fetch once m
+slots are free, and takes at most the larger of m and the free count less four. The plain reserve rule of
+"more than four free" alone can deadlock when two short heads each take part of the reserve, and this form
+keeps the last fetcher able to finish its head. The per-QP lookup compares all 128 slot entries in parallel,
+using the ring index modulo 16 as each slot's position, since a QP's slots have consecutive ring indices.
+A QP configuration marks the QP's fetches in flight as stale, and their data is dropped when it returns.
 
 2.2 Scheduling
 --------------
@@ -91,6 +95,10 @@ busy itself.
 The busy interlock keeps the send state free of forwarding inside the segmenter. One QP alone issues one
 packet per loop, and other QPs fill the gaps at up to one packet every two cycles.
 
+The segmenter keeps up to eight head WQEs in a small staging RAM, so the walk can read SGEs while later WQEs
+arrive. A packet that ends its WQE checks in straight from Decide, without waiting for the walk, so check-ins
+of different QPs can pass each other; packets still leave in grant order.
+
 A Read request takes one credit per expected response. Beyond the credit taken at grant it asks the scheduler
 for what is free, up to 256 responses, and cuts its length to match. Nothing between checkout and check-in
 waits on the acknowledgement path.
@@ -115,9 +123,15 @@ adds the TTL and total length to the partial sum stored in the QP context. The c
 header beat with the first payload beat, appends the pad, runs the CRC-32 at 256 bits per cycle with the
 mask applied in-line, and appends the ICRC. Every field is final before the closer, so the ICRC is computed
 once in a single pass. An incremental CRC per field would need the header builder and payload path to agree on
-byte positions and a combine step per field, with no gain in latency. Frames pass through a 64-beat frame
+byte positions and a combine step per field, with no gain in latency. The CRC takes five register stages.
+A short first beat is handled by advancing the initial value over its valid lanes, and a short last beat is
+run as if full and the trailing zero bytes are taken back. In the closer the CRC starts at lane 6 of beat 0,
+where bytes 6 to 13 stand in for the eight 0xFF bytes. The ICRC follows the last pad byte and wraps into one
+extra beat when fewer than four lanes are free. Frames pass through a 64-beat frame
 FIFO. A frame starts once the FIFO holds the whole frame or one beat more than the streamer's bubble count,
-which the walk computes, so ``tvalid`` never drops inside a frame.
+which the walk computes, so ``tvalid`` never drops inside a frame. The start threshold is capped by the
+64-beat FIFO, so a packet may take at most 56 idle cycles of the payload stream after its first beat, far
+above what the walk can produce.
 
 4. Acknowledgement and completion
 =================================
@@ -147,7 +161,9 @@ The memories and their macro mapping are listed in the following table.
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Frame FIFO          | Closer            | 64 x 289       | 1R1W  | 5 x fakeregfile_64x64           |
 +---------------------+-------------------+----------------+-------+---------------------------------+
-| Response queue      | Segmenter         | 64 x 256       | 1R1W  | 4 x fakeregfile_64x64           |
+| Response queue      | Segmenter         | 64 x 195       | 1R1W  | 4 x fakeregfile_64x64           |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| WQE staging         | Segmenter         | 64 x 256       | 1R1W  | 4 x fakeregfile_64x64           |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Retransmit QP table | Retransmit        | 1,024 x 256    | 1     | 4 x fakeram7_256x256            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
