@@ -55,9 +55,18 @@ module lyr_fifo #(
 
   // assertions
 `ifndef SYNTHESIS
+  // The clock may be gated through reset, so the first edge after it has no
+  // valid history and only arms the check.
+  logic check_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_armed <= 1'b0;
+    else check_armed <= 1'b1;
+  end
+
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)))
+      check_armed |-> count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)))
   else $error("lyr_fifo: count out of step");
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH))

@@ -246,6 +246,7 @@ module lyr_rnic_tx
 
   logic [CG_UNITS-1:0] unit_active;
   logic [CG_UNITS-1:0] unit_wake;
+  logic [CG_UNITS-1:0] unit_hold;
   logic [CG_UNITS-1:0] unit_clk_en;
   logic [CG_UNITS-1:0] unit_clk;
 
@@ -268,7 +269,22 @@ module lyr_rnic_tx
       | m_axi_rvalid | m_axi_bvalid;
   assign unit_wake[CG_REC] = s_axis_rec_tvalid;
 
-  assign unit_clk_en = unit_active | unit_wake;
+  // Outputs without a ready keep their source clocked, so that a registered
+  // valid or event is cleared on the next edge instead of being seen again.
+  assign unit_hold[CG_REGS] = sched_cfg_valid | hold_valid[HOLD_REGS];
+  assign unit_hold[CG_SCHED] = regs_hold_ack_valid | cred_rsp_valid;
+  assign unit_hold[CG_PREFETCH] = fetch_need_valid | work_upd_valid;
+  assign unit_hold[CG_QPC] = (|qpc_rsp_valid) | ev_qpc_access;
+  assign unit_hold[CG_SEG] = checkin_valid | cred_req_valid;
+  assign unit_hold[CG_DMA] = 1'b0;
+  assign unit_hold[CG_HDR] = 1'b0;
+  assign unit_hold[CG_CLOSER] = ev_frame;
+  assign unit_hold[CG_RTX] = credit_ret_valid | hold_valid[HOLD_RTX] | block_valid;
+  assign unit_hold[CG_CMPL] = cq_adv_valid;
+  assign unit_hold[CG_AXI] = 1'b0;
+  assign unit_hold[CG_REC] = ev_rec_drop;
+
+  assign unit_clk_en = unit_active | unit_wake | unit_hold;
 
   for (genvar unit = 0; unit < CG_UNITS; unit++) begin : g_cg
     lyr_clock_gate u_cg (

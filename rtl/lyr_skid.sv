@@ -35,8 +35,8 @@ module lyr_skid #(
   assign skid_load = in_fire & ~main_free;
   assign skid_next = skid_load | (skid_valid & ~main_free);
 
-  // control
-  // ready resets low so that nothing is taken while the unit is in reset
+  // Ready resets low, so nothing is accepted in reset or in the first cycle
+  // after it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid <= 1'b0;
@@ -57,17 +57,24 @@ module lyr_skid #(
 
   // assertions
 `ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // occupancy
   a_skid_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> main_valid)
+  assert property (skid_valid |-> main_valid)
   else $error("lyr_skid: skid entry without a main entry");
   a_no_push_when_skid_full :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !in_fire)
+  assert property (skid_valid |-> !in_fire)
   else $error("lyr_skid: push into a full buffer");
+
+  // output handshake
+  a_out_held :
+  assert property (out_valid && !out_ready |=> out_valid)
+  else $error("lyr_skid: output dropped while stalled");
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ))
+  assert property (out_valid && !out_ready |=> $stable(out_data))
   else $error("lyr_skid: output changed while stalled");
 `endif
 
