@@ -280,8 +280,22 @@ def test_job(target, module_path, options):
     log_name = log_file.relative_to(REPO)
     if not outcomes or sim_error:
         message = sim_error or "no results file"
+        stop = first_error(log_file)
+        if stop:
+            message += f", {stop}"
         outcomes.append(Outcome(f"{prefix}<simulation>", "fail", f"{message} (log {log_name})", elapsed))
     return outcomes
+
+
+def first_error(log_file):
+    """The first simulator error line of a log, such as a failed assertion."""
+    if not log_file.is_file():
+        return ""
+    with open(log_file, errors="replace") as handle:
+        for line in handle:
+            if "%Error" in line or "%Fatal" in line:
+                return line.strip()[:200]
+    return ""
 
 
 def parse_results(results, prefix, module_path, testcase):
