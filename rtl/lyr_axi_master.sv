@@ -258,11 +258,15 @@ module lyr_axi_master
   else $error("lyr_axi_master: WQE fetch request changed while waiting");
 
   // no burst crosses 4 KB
+  // An unaligned first beat still occupies its whole 32-byte slot, so the
+  // burst ends at the aligned start plus the burst length.
   a_ar_no_4k_cross :
-  assert property (m_axi_arvalid |-> 32'(m_axi_araddr[11:0]) + (32'(m_axi_arlen) + 1) * 32 <= BOUNDARY_4K)
+  assert property (m_axi_arvalid |->
+      32'({m_axi_araddr[11:5], 5'd0}) + (32'(m_axi_arlen) + 1) * 32 <= BOUNDARY_4K)
   else $error("lyr_axi_master: read burst crosses 4 KB at %h", m_axi_araddr);
   a_aw_no_4k_cross :
-  assert property (m_axi_awvalid |-> 32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * 32 <= BOUNDARY_4K)
+  assert property (m_axi_awvalid |->
+      32'({m_axi_awaddr[11:5], 5'd0}) + (32'(m_axi_awlen) + 1) * 32 <= BOUNDARY_4K)
   else $error("lyr_axi_master: write burst crosses 4 KB at %h", m_axi_awaddr);
 `endif
 

@@ -284,7 +284,9 @@ module lyr_rnic_tx
   assign unit_hold[CG_AXI] = 1'b0;
   assign unit_hold[CG_REC] = ev_rec_drop;
 
-  assign unit_clk_en = unit_active | unit_wake | unit_hold;
+  // Unit clocks run while the block is in reset, so that every flop and check
+  // sees the reset on a clock edge.
+  assign unit_clk_en = unit_active | unit_wake | unit_hold | {CG_UNITS{~rst_n_sync}};
 
   for (genvar unit = 0; unit < CG_UNITS; unit++) begin : g_cg
     lyr_clock_gate u_cg (
