@@ -217,11 +217,12 @@ no acknowledgement record is processed and, once the issue record queue fills, n
 5. Registers
 ============
 
-The APB port decodes byte addresses of 32-bit registers. An access completes with ``pready`` in its access
-phase, or after wait states where stated. ``pstrb`` is ignored (every write writes the whole register) and
-``pprot`` is ignored. Addresses from 0x0000 to 0x13FF that the map does not name read as zero and ignore
-writes. An access at 0x1400 or above completes with ``pslverr`` and has no effect. The registers are listed
-in the following table.
+The APB port decodes byte addresses of 32-bit registers. Every access takes one wait state, so ``pready`` is
+asserted in the second cycle of the access phase. A DOORBELL write can wait longer (section 5.1). ``pstrb`` and
+``pprot`` are ignored, so every write writes the whole register, and ``paddr[1:0]`` is ignored. Addresses from
+0x0000 to 0x13FF that the map does not name read as zero and ignore writes. An access at 0x1400 or above
+completes with ``pslverr`` and has no effect. A write to a read-only register or field has no effect. The
+registers are listed in the following table.
 
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | Address         | Name             | Access | Reset     | Fields                                       |
@@ -233,7 +234,7 @@ in the following table.
 | 0x0008          | CTRL             | RW     | 0         | [0] ENABLE, the scheduler grants packets     |
 |                 |                  |        |           | only while set                               |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x000C          | STATUS           | RO     | 0         | [0] CQ_STALL, [1] QP_CMD_BUSY                |
+| 0x000C          | STATUS           | RO     | 0         | [0] CQ_STALL, [1] QP_CMD_BUSY, [2] DB_FULL   |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x0010          | SRC_MAC_LO       | RW     | 0         | source MAC [31:0]                            |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
@@ -247,11 +248,13 @@ in the following table.
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x0024          | RSP_FREE         | RO     | 64        | [6:0] free build command entries             |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x0028          | INT_STATUS       | W1C    | 0         | [0] CQ stall seen, [1] record dropped        |
+| 0x0028          | INT_STATUS       | W1C    | 0         | [6:0] interrupt causes (section 5.3)         |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x002C          | INT_ENABLE       | RW     | 0         | same bits as INT_STATUS                      |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x0030          | DOORBELL         | WO     | \-        | [15:0] producer index, [25:16] QP            |
++-----------------+------------------+--------+-----------+----------------------------------------------+
+| 0x0034          | ACKREQ_INTERVAL  | RW     | 0         | [3:0] LOG2, AckReq interval (section 5.4)    |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x0040          | QP_CMD           | WO     | \-        | [9:0] QP, [19:16] command, [26:24] new state |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
@@ -260,17 +263,19 @@ in the following table.
 | 0x0080 + 4k     | QP_DATA0..15     | RW     | 0         | QP context image, QP_DATAk = bits            |
 |                 |                  |        |           | [32k+31:32k]                                 |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x0100          | CNT_FRAMES       | RO     | 0         | frames sent                                  |
+| 0x00C0 + 8s     | ERRs_QP          | W1C    | 0         | error log entry of status s, 1 to 6 (section |
+|                 |                  |        |           | 5.5)                                         |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x0104          | CNT_QPC_ACCESS   | RO     | 0         | QP context RAM accesses                      |
+| 0x00C4 + 8s     | ERRs_PSN         | RO     | 0         | [23:0] PSN of that entry                     |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x0108          | CNT_REC_DROP     | RO     | 0         | records dropped for an unknown type          |
+| 0x0100 to       | CNT_*            | RO     | 0         | event counters (section 5.6)                 |
+| 0x013C          |                  |        |           |                                              |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x1000 + 32n    | CQn_BASE_LO      | RW     | 0         | CQ n base [31:0], n from 0 to 31             |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x1004 + 32n    | CQn_BASE_HI      | RW     | 0         | CQ n base [63:32]                            |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x1008 + 32n    | CQn_LOG_SIZE     | RW     | 4         | [4:0] log2 of the CQ size, 4 to 15; a write  |
+| 0x1008 + 32n    | CQn_LOG_SIZE     | RW     | 4         | [4:0] log2 of the CQ size, 4 to 15. A write  |
 |                 |                  |        |           | also sets PI and CI to 0 and the phase to 1  |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x100C + 32n    | CQn_CI           | RW     | 0         | [15:0] consumer index                        |
@@ -278,23 +283,25 @@ in the following table.
 | 0x1010 + 32n    | CQn_PI           | RO     | 0x10000   | [15:0] producer index, [16] phase            |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 
-Counters are 32-bit and wrap. The source MAC is sent with MAC[47:40] as the first byte on the wire.
+The source MAC is sent with MAC[47:40] as the first byte on the wire. The block's C register header gives
+every offset, field (as a shift and a mask in register position) and reset value of this section, and the
+layouts of sections 4, 6 and 7.
 
 5.1 Doorbell
 ------------
 
 A DOORBELL write names a QP and its new producer index. Doorbells wait in a queue of eight. While the queue
-is full, a DOORBELL write is held in its access phase with ``pready`` low. Doorbells of one QP take effect in
-order, and a doorbell that does not advance the producer index has no effect. Doorbells to several QPs
-coalesce: each QP is fetched while its fetch index is behind its producer index, whatever the number of
-doorbells.
+is full, STATUS.DB_FULL is set and a DOORBELL write is held in its access phase with ``pready`` low. Doorbells
+of one QP take effect in order, and a doorbell that does not advance the producer index has no effect.
+Doorbells to several QPs coalesce: each QP is fetched while its fetch index is behind its producer index,
+whatever the number of doorbells.
 
 5.2 QP commands
 ---------------
 
-A QP command is started by writing QP_CMD and runs while QP_CMD_STATUS.busy is set. A QP_CMD write while a
-command is busy completes with ``pslverr`` and is ignored, as is a command code other than those in the
-following table.
+A QP command is started by writing QP_CMD and runs while QP_CMD_STATUS.busy (also STATUS.QP_CMD_BUSY) is set.
+A QP_CMD write while a command is busy, or with a command code other than those in the following table,
+completes with ``pslverr`` and is ignored.
 
 +------+---------+---------------------------------------------------------------------------------+
 | Code | Command | Action                                                                          |
@@ -312,8 +319,131 @@ following table.
 +------+---------+---------------------------------------------------------------------------------+
 
 A command holds the QP: the scheduler stops granting it and the command waits until packets already granted
-have passed check-in. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to
-bring a QP up. A QP sends only in RTS.
+have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is written, and a READ overwrites
+all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
+busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
+A QP sends only in RTS. INT_STATUS.CMD_DONE is set at the clock edge at which busy clears.
+
+5.3 Interrupts
+--------------
+
+INT_STATUS records interrupt causes, and ``irq`` is high while any bit is set in both INT_STATUS and
+INT_ENABLE. A cause sets its bit, and writing one to the bit clears it. A cause in the same cycle as the
+clearing write leaves the bit set. The causes are listed in the following table.
+
++-------+------------+-----------------------------------------------------------------------------------+
+| Bit   | Name       | Set when                                                                          |
++=======+============+===================================================================================+
+| 0     | CQ_STALL   | the completion writer waits on a full CQ (set again in every cycle while it       |
+|       |            | waits)                                                                            |
++-------+------------+-----------------------------------------------------------------------------------+
+| 1     | REC_DROP   | a record of an unknown type was dropped                                           |
++-------+------------+-----------------------------------------------------------------------------------+
+| 2     | ACK_DROP   | an ACK or READ_RSP record was dropped (outside the window, or its QP not in RTS)  |
++-------+------------+-----------------------------------------------------------------------------------+
+| 3     | NAK        | a NAK of any kind was accepted, or an implied sequence error occurred             |
++-------+------------+-----------------------------------------------------------------------------------+
+| 4     | TIMEOUT    | a local ACK timeout fired                                                         |
++-------+------------+-----------------------------------------------------------------------------------+
+| 5     | QP_ERROR   | an error was logged (section 5.5)                                                 |
++-------+------------+-----------------------------------------------------------------------------------+
+| 6     | CMD_DONE   | a QP command finished                                                             |
++-------+------------+-----------------------------------------------------------------------------------+
+
+5.4 AckReq interval
+-------------------
+
+ACKREQ_INTERVAL.LOG2 selects the PSN rule of section 8.4 for request packets inside a message. With 0 the rule
+applies as written, so AckReq is set on a packet whose PSN bits [1:0] are 3. A value n from 1 to 12 sets
+AckReq on every request packet whose PSN bits [n-1:0] are all ones, which is one PSN in 2^n. A write of 13 to
+15 stores 12, because with a longer interval a single QP can spend all 4,096 PSN credits before any of its
+packets asks for an acknowledgement. AckReq on LAST, ONLY and Read request packets does not depend on the
+register. A QP sending a long message can hold up to 2^n - 1 credits without a requested acknowledgement, so
+with n above 2 the block can stall until local ACK timeouts once more than 4,096 / (2^n - 1) QPs send such
+messages at once. The register applies to packets decided after the write completes.
+
+5.5 Error log
+-------------
+
+The error log keeps the last error of each kind, where the kind is the completion status s of the cause WQE,
+from 1 to 6 (section 4.3). An error is logged when a QP is moved to error with a cause (section 10). A MODIFY
+to ERROR has no cause and is not logged. Every logged error also sets INT_STATUS.QP_ERROR. The fields of an
+entry are listed in the following table.
+
++------------+--------+-----------+-------------------------------------------------------------------------+
+| Register   | Bits   | Field     | Meaning                                                                 |
++============+========+===========+=========================================================================+
+| ERRs_QP    | 9:0    | QP        | the QP moved to error                                                   |
++------------+--------+-----------+-------------------------------------------------------------------------+
+| ERRs_QP    | 30     | OVERRUN   | set when an error of this kind is logged while VALID is set, cleared by |
+|            |        |           | writing one                                                             |
++------------+--------+-----------+-------------------------------------------------------------------------+
+| ERRs_QP    | 31     | VALID     | set when an error is logged, cleared by writing one                     |
++------------+--------+-----------+-------------------------------------------------------------------------+
+| ERRs_PSN   | 23:0   | PSN       | the PSN of the error, table below                                       |
++------------+--------+-----------+-------------------------------------------------------------------------+
+
+A logged error replaces the entry's QP and PSN and sets VALID, even in the cycle of a clearing write. The PSN
+of each kind is listed in the following table.
+
++-----------+----------------------+---------------------------------------------------------------------+
+| Status s  | Kind                 | ERRs_PSN                                                            |
++===========+======================+=====================================================================+
+| 1         | LOCAL_ACCESS_ERROR   | first PSN of the cause WQE's message                                |
++-----------+----------------------+---------------------------------------------------------------------+
+| 2, 3, 4   | REMOTE_*             | PSN of the NAK                                                      |
++-----------+----------------------+---------------------------------------------------------------------+
+| 5         | RETRY_EXCEEDED       | oldest unacknowledged PSN of the QP                                 |
++-----------+----------------------+---------------------------------------------------------------------+
+| 6         | RNR_RETRY_EXCEEDED   | PSN of the last RNR NAK                                             |
++-----------+----------------------+---------------------------------------------------------------------+
+
+5.6 Counters
+------------
+
+Counters are 32-bit, reset to zero and wrap. A NAK is counted by its kind when it is accepted, and a NAK that
+is dropped counts only as a drop. CNT_BYTES_LO and CNT_BYTES_HI form a 64-bit count of frame bytes from the
+Ethernet destination address through the ICRC. A read of CNT_BYTES_LO captures the high word, and a read of
+CNT_BYTES_HI returns the captured value, so software reads the low word first. The counters are listed in the
+following table.
+
++----------+-----------------------+---------------------------------------------------------------------+
+| Address  | Name                  | Counts                                                              |
++==========+=======================+=====================================================================+
+| 0x0100   | CNT_FRAMES            | frames sent                                                         |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0104   | CNT_QPC_ACCESS        | QP context RAM accesses                                             |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0108   | CNT_REC_DROP          | records dropped for an unknown type                                 |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x010C   | CNT_ACK_DROP_WINDOW   | ACK and READ_RSP records dropped because their PSN lies outside the |
+|          |                       | window of section 9.4                                               |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0110   | CNT_ACK_DROP_STATE    | ACK and READ_RSP records dropped because their QP is not in RTS     |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0114   | CNT_CMPL              | completions written                                                 |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0118   | CNT_RETX              | request PSNs discarded by rewinds, which are sent again             |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x011C   | CNT_TIMEOUT           | local ACK timeouts                                                  |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0120   | CNT_RNR_WAIT          | RNR delays started                                                  |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0124   | CNT_NAK_SEQ           | sequence error NAKs, implied ones included                          |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0128   | CNT_NAK_RNR           | RNR NAKs                                                            |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x012C   | CNT_NAK_REMOTE_ACCESS | remote access error NAKs                                            |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0130   | CNT_NAK_INVALID_REQ   | invalid request NAKs                                                |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0134   | CNT_NAK_REMOTE_OP     | remote operational error NAKs                                       |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x0138   | CNT_BYTES_LO          | frame bytes sent, bits [31:0]                                       |
++----------+-----------------------+---------------------------------------------------------------------+
+| 0x013C   | CNT_BYTES_HI          | frame bytes sent, bits [63:32] as captured by the last read of      |
+|          |                       | CNT_BYTES_LO                                                        |
++----------+-----------------------+---------------------------------------------------------------------+
 
 6. QP context
 =============
@@ -548,7 +678,7 @@ the whole message length on a Write FIRST or ONLY packet, and the length request
 ----------------
 
 AckReq is set on every LAST and ONLY request packet, on every Read request, and on every request packet
-whose PSN has bits [1:0] equal to 3. The last rule makes the responder acknowledge inside long messages, so
+whose PSN bits selected by ACKREQ_INTERVAL (section 5.4) are all ones, which are bits [1:0] at reset. The last rule makes the responder acknowledge inside long messages, so
 that credits return before a message ends. SE is set on a Send LAST or ONLY packet whose WQE has the SOLICITED
 flag. Response packets (ACK, Read response) have AckReq and SE clear.
 
@@ -687,7 +817,11 @@ The acknowledgement and completion rules of section 9.4 are built. The other eve
 specified here and not yet built. NAKs, timeouts and read errors are accepted and have no effect yet. A
 READ_RSP record past the expected PSN, or an ACK that passes a Read still missing responses, completes the
 messages before that Read and returns their credits, and has no further effect. MODIFY to ERROR or RESET only
-changes the state field, and the ``max_rd`` limit is not enforced. The README's known issues list them.
+changes the state field, and the ``max_rd`` limit is not enforced. The retransmit unit does not report its
+events to the registers yet, so INT_STATUS bits ACK_DROP, NAK, TIMEOUT and QP_ERROR are never set, the error
+log stays empty, and CNT_ACK_DROP_WINDOW, CNT_ACK_DROP_STATE, CNT_RETX, CNT_TIMEOUT, CNT_RNR_WAIT and the
+CNT_NAK counters read zero. The segmenter does not yet read ACKREQ_INTERVAL. The README's known issues list
+them.
 
 11. Ordering and contention
 ===========================

@@ -23,7 +23,11 @@ module lyr_fifo #(
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                 mem[DEPTH];
+  // The array covers every pointer value, so a depth that is not a power of
+  // two reads no word past its end. The words above DEPTH are never written.
+  localparam int MEM_DEPTH = 1 << PTR_W;
+
+  T                 mem[MEM_DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;

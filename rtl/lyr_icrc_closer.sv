@@ -26,7 +26,8 @@ module lyr_icrc_closer
     output logic              tx_tvalid,
     input  logic              tx_tready,
 
-    output logic ev_frame
+    output logic                     ev_frame,
+    output logic [FRAME_BYTES_W-1:0] ev_frame_bytes
 );
 
   // ===========================================================================
@@ -417,12 +418,41 @@ module lyr_icrc_closer
       .tx_tready     (tx_tready)
   );
 
+  // frame length at the output
+  logic                     tx_fire;
+  logic [5:0]               beat_bytes;
+  logic [FRAME_BYTES_W-1:0] frame_bytes;
+
+  assign tx_fire = tx_tvalid & tx_tready;
+
+  // keep is contiguous from lane 0, so the highest set lane gives the count
+  always_comb begin
+    beat_bytes = '0;
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      if (tx_tkeep[lane]) beat_bytes = 6'(lane + 1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ev_frame <= 1'b0;
-    else ev_frame <= tx_tvalid & tx_tready & tx_tlast;
+    if (!rst_n) begin
+      ev_frame       <= 1'b0;
+      ev_frame_bytes <= '0;
+      frame_bytes    <= '0;
+    end else begin
+      ev_frame <= tx_fire & tx_tlast;
+      if (tx_fire) begin
+        if (tx_tlast) begin
+          ev_frame_bytes <= frame_bytes + FRAME_BYTES_W'(beat_bytes);
+          frame_bytes    <= '0;
+        end else begin
+          frame_bytes <= frame_bytes + FRAME_BYTES_W'(beat_bytes);
+        end
+      end
+    end
   end
 
   assign active = head_valid | body_valid | (state != MERGE_HEAD) | ~first_beat | (|line_valid)
+                | (frame_bytes != '0)
                 | crc_busy | fifo_busy;
 
   // ===========================================================================

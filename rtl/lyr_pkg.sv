@@ -59,6 +59,7 @@ package lyr_pkg;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
   localparam int PAY_OFS_W = 13;
+  localparam int FRAME_BYTES_W = 13;
 
   // ===========================================================================
   // Fixed values

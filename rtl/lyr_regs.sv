@@ -4,6 +4,7 @@
 
 module lyr_regs
   import lyr_pkg::*;
+  import lyr_regs_pkg::*;
 #(
     parameter lyr_cfg_t CFG         = LYR_CFG,
     parameter type      doorbell_t  = lyr_pkg::doorbell_t,
@@ -11,7 +12,8 @@ module lyr_regs
     parameter type      sched_cfg_t = lyr_pkg::sched_cfg_t,
     parameter type      rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
     parameter type      qpc_req_t   = lyr_pkg::qpc_req_t,
-    parameter type      qpc_rsp_t   = lyr_pkg::qpc_rsp_t
+    parameter type      qpc_rsp_t   = lyr_pkg::qpc_rsp_t,
+    parameter type      stat_ev_t   = lyr_regs_pkg::stat_ev_t
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -29,7 +31,8 @@ module lyr_regs
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pslverr,
 
-    output glb_cfg_t glb_cfg,
+    output glb_cfg_t                      glb_cfg,
+    output logic     [ACKREQ_LOG_MAX-1:0] ackreq_mask,
 
     // doorbells
     output logic      db_valid,
@@ -66,101 +69,64 @@ module lyr_regs
     input  logic      [CQN_W-1:0] cq_adv_cqn,
 
     // status and events
-    input logic [CRED_W-1:0] credit_free,
-    input logic [       6:0] rsp_free,
-    input logic              cq_stall,
-    input logic              ev_frame,
-    input logic              ev_qpc_access,
-    input logic              ev_rec_drop,
+    input logic     [       CRED_W-1:0] credit_free,
+    input logic     [              6:0] rsp_free,
+    input logic                         cq_stall,
+    input logic                         ev_frame,
+    input logic     [FRAME_BYTES_W-1:0] ev_frame_bytes,
+    input logic                         ev_qpc_access,
+    input logic                         ev_rec_drop,
+    input stat_ev_t                     stat_ev,
 
     output logic irq
 );
 
   localparam int NUM_CQ = CFG.num_cq;
-  localparam int WORD_W = APB_ADDR_W - 2;
   localparam int DATA_WORDS = QPC_W / APB_DATA_W;
+  localparam int DATA_SEL_W = $clog2(DATA_WORDS);
   localparam int CQ_BASE_LSB = 5;
   localparam int CQ_FIELD_W = 3;
-  localparam int INT_BITS = 2;
+  localparam int CQ_SIZE_W = 5;
   localparam int DB_DEPTH = 8;
-
-  // ===========================================================================
-  // Address map (word addresses)
-  // ===========================================================================
-
-  localparam logic [WORD_W-1:0] A_ID = WORD_W'('h0000 >> 2);
-  localparam logic [WORD_W-1:0] A_VERSION = WORD_W'('h0004 >> 2);
-  localparam logic [WORD_W-1:0] A_CTRL = WORD_W'('h0008 >> 2);
-  localparam logic [WORD_W-1:0] A_STATUS = WORD_W'('h000C >> 2);
-  localparam logic [WORD_W-1:0] A_SRC_MAC_LO = WORD_W'('h0010 >> 2);
-  localparam logic [WORD_W-1:0] A_SRC_MAC_HI = WORD_W'('h0014 >> 2);
-  localparam logic [WORD_W-1:0] A_IP_TTL = WORD_W'('h0018 >> 2);
-  localparam logic [WORD_W-1:0] A_TICK_PRESCALE = WORD_W'('h001C >> 2);
-  localparam logic [WORD_W-1:0] A_CREDIT_FREE = WORD_W'('h0020 >> 2);
-  localparam logic [WORD_W-1:0] A_RSP_FREE = WORD_W'('h0024 >> 2);
-  localparam logic [WORD_W-1:0] A_INT_STATUS = WORD_W'('h0028 >> 2);
-  localparam logic [WORD_W-1:0] A_INT_ENABLE = WORD_W'('h002C >> 2);
-  localparam logic [WORD_W-1:0] A_DOORBELL = WORD_W'('h0030 >> 2);
-  localparam logic [WORD_W-1:0] A_QP_CMD = WORD_W'('h0040 >> 2);
-  localparam logic [WORD_W-1:0] A_QP_CMD_STATUS = WORD_W'('h0044 >> 2);
-  localparam logic [WORD_W-1:0] A_QP_DATA = WORD_W'('h0080 >> 2);
-  localparam logic [WORD_W-1:0] A_CNT_FRAMES = WORD_W'('h0100 >> 2);
-  localparam logic [WORD_W-1:0] A_CNT_QPC_ACCESS = WORD_W'('h0104 >> 2);
-  localparam logic [WORD_W-1:0] A_CNT_REC_DROP = WORD_W'('h0108 >> 2);
-  localparam logic [WORD_W-1:0] A_CQ = WORD_W'('h1000 >> 2);
-  localparam logic [WORD_W-1:0] A_END = WORD_W'('h1400 >> 2);
-
-  // CQ fields, word offset inside a 32-byte CQ window
-  localparam logic [CQ_FIELD_W-1:0] CQ_BASE_LO = 3'd0;
-  localparam logic [CQ_FIELD_W-1:0] CQ_BASE_HI = 3'd1;
-  localparam logic [CQ_FIELD_W-1:0] CQ_LOG_SIZE = 3'd2;
-  localparam logic [CQ_FIELD_W-1:0] CQ_CI = 3'd3;
-  localparam logic [CQ_FIELD_W-1:0] CQ_PI = 3'd4;
-
-  localparam int INT_CQ_STALL = 0;
-  localparam int INT_REC_DROP = 1;
-
-  // reset values
-  localparam logic [7:0] TTL_RESET = 8'd64;
-  localparam logic [15:0] PRESCALE_RESET = 16'd589;
-  localparam logic [4:0] CQ_LOG_SIZE_RESET = 5'd4;
 
   // ===========================================================================
   // APB transfer
   // ===========================================================================
 
-  logic [WORD_W-1:0] word;
-  logic              access;
-  logic              in_map;
-  logic              wr;
-  logic              rd;
-  logic              db_hit;
-  logic              cmd_hit;
-  logic              data_hit;
-  logic              cq_hit;
-  logic              db_stall;
-  logic              complete;
-  logic              error;
-  logic              cmd_busy;
-  logic              cmd_start;
-  logic              db_push;
-  logic              db_push_ready;
-  logic [      31:0] read_data;
+  reg_word_t                  word;
+  logic                       access;
+  logic                       in_map;
+  logic                       wr;
+  logic                       rd;
+  logic                       db_hit;
+  logic                       cmd_hit;
+  logic                       data_hit;
+  logic                       cq_hit;
+  logic                       db_stall;
+  logic                       complete;
+  logic                       error;
+  logic                       cmd_busy;
+  logic                       cmd_known;
+  logic                       cmd_start;
+  logic                       cmd_done;
+  logic                       db_push;
+  logic                       db_push_ready;
+  logic      [APB_DATA_W-1:0] read_data;
 
   assign word     = paddr[APB_ADDR_W-1:2];
   assign access   = psel && penable && !pready;
-  assign in_map   = word < A_END;
+  assign in_map   = word < REG_END;
   assign wr       = access && pwrite && in_map;
   assign rd       = access && !pwrite && in_map;
-  assign db_hit   = word == A_DOORBELL;
-  assign cmd_hit  = word == A_QP_CMD;
-  assign data_hit = word[WORD_W-1:4] == A_QP_DATA[WORD_W-1:4];
-  assign cq_hit   = word >= A_CQ;
+  assign db_hit   = word == REG_DOORBELL;
+  assign cmd_hit  = word == REG_QP_CMD;
+  assign data_hit = word[REG_WORD_W-1:DATA_SEL_W] == REG_QP_DATA[REG_WORD_W-1:DATA_SEL_W];
+  assign cq_hit   = word >= REG_CQ;
 
   // a doorbell write waits in its access phase while the queue is full
   assign db_stall = wr && db_hit && !db_push_ready;
   assign complete = access && !db_stall;
-  assign error    = !in_map || (pwrite && cmd_hit && cmd_busy);
+  assign error    = !in_map || (pwrite && cmd_hit && (cmd_busy || !cmd_known));
   assign db_push  = wr && db_hit && db_push_ready;
 
   // pready resets low, so nothing is accepted while the block is in reset
@@ -180,54 +146,37 @@ module lyr_regs
   // Global registers
   // ===========================================================================
 
-  logic                enable;
-  logic [        47:0] src_mac;
-  logic [         7:0] ttl;
-  logic [        15:0] prescale;
-  logic [INT_BITS-1:0] int_status;
-  logic [INT_BITS-1:0] int_enable;
-  logic [        31:0] cnt_frames;
-  logic [        31:0] cnt_qpc_access;
-  logic [        31:0] cnt_rec_drop;
-  logic [        31:0] qp_data        [DATA_WORDS];
-  logic [INT_BITS-1:0] int_events;
-  logic                data_load;
-  qpc_t                data_word;
+  logic                    enable;
+  logic [            47:0] src_mac;
+  logic [             7:0] ttl;
+  logic [            15:0] prescale;
+  logic [ACKREQ_LOG_W-1:0] ackreq_log;
+  logic [ACKREQ_LOG_W-1:0] ackreq_log_in;
+  logic [  APB_DATA_W-1:0] qp_data       [DATA_WORDS];
+  logic                    data_load;
+  qpc_t                    data_word;
 
-  assign int_events[INT_CQ_STALL] = cq_stall;
-  assign int_events[INT_REC_DROP] = ev_rec_drop;
+  // intervals past the PSN credits are stored as the longest one
+  assign ackreq_log_in = (pwdata[ACKREQ_LOG_W-1:0] > ACKREQ_LOG_W'(ACKREQ_LOG_MAX))
+      ? ACKREQ_LOG_W'(ACKREQ_LOG_MAX) : pwdata[ACKREQ_LOG_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable         <= 1'b0;
-      src_mac        <= '0;
-      ttl            <= TTL_RESET;
-      prescale       <= PRESCALE_RESET;
-      int_status     <= '0;
-      int_enable     <= '0;
-      cnt_frames     <= '0;
-      cnt_qpc_access <= '0;
-      cnt_rec_drop   <= '0;
-    end else begin
-      if (wr) begin
-        unique case (word)
-          A_CTRL:          enable <= pwdata[0];
-          A_SRC_MAC_LO:    src_mac[31:0] <= pwdata;
-          A_SRC_MAC_HI:    src_mac[47:32] <= pwdata[15:0];
-          A_IP_TTL:        ttl <= pwdata[7:0];
-          A_TICK_PRESCALE: prescale <= pwdata[15:0];
-          A_INT_ENABLE:    int_enable <= pwdata[INT_BITS-1:0];
-          default:         ;
-        endcase
-      end
-
-      // an event in the cycle of the clearing write stays set
-      int_status <= (int_status & ~((wr && word == A_INT_STATUS) ? pwdata[INT_BITS-1:0] : '0))
-          | int_events;
-
-      if (ev_frame) cnt_frames <= cnt_frames + 1'b1;
-      if (ev_qpc_access) cnt_qpc_access <= cnt_qpc_access + 1'b1;
-      if (ev_rec_drop) cnt_rec_drop <= cnt_rec_drop + 1'b1;
+      enable     <= 1'b0;
+      src_mac    <= '0;
+      ttl        <= TTL_RESET;
+      prescale   <= PRESCALE_RESET;
+      ackreq_log <= '0;
+    end else if (wr) begin
+      unique case (word)
+        REG_CTRL:            enable <= pwdata[0];
+        REG_SRC_MAC_LO:      src_mac[31:0] <= pwdata;
+        REG_SRC_MAC_HI:      src_mac[47:32] <= pwdata[15:0];
+        REG_IP_TTL:          ttl <= pwdata[7:0];
+        REG_TICK_PRESCALE:   prescale <= pwdata[15:0];
+        REG_ACKREQ_INTERVAL: ackreq_log <= ackreq_log_in;
+        default:             ;
+      endcase
     end
   end
 
@@ -237,7 +186,9 @@ module lyr_regs
     end else begin
       for (int index = 0; index < DATA_WORDS; index++) begin
         if (data_load) qp_data[index] <= data_word[index*APB_DATA_W+:APB_DATA_W];
-        else if (wr && data_hit && word[3:0] == 4'(index)) qp_data[index] <= pwdata;
+        else if (wr && data_hit && word[DATA_SEL_W-1:0] == DATA_SEL_W'(index)) begin
+          qp_data[index] <= pwdata;
+        end
       end
     end
   end
@@ -250,31 +201,70 @@ module lyr_regs
     glb_cfg.prescale = prescale;
   end
 
+  // PSN bits that must all be ones for an interval AckReq
+  always_comb begin
+    for (int bit_index = 0; bit_index < ACKREQ_LOG_MAX; bit_index++) begin
+      if (ackreq_log == '0) ackreq_mask[bit_index] = bit_index < ACKREQ_LOG_RULE;
+      else ackreq_mask[bit_index] = ACKREQ_LOG_W'(bit_index) < ackreq_log;
+    end
+  end
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  logic [INT_CAUSES-1:0] int_status;
+  logic [INT_CAUSES-1:0] int_enable;
+  logic [INT_CAUSES-1:0] int_events;
+  logic [INT_CAUSES-1:0] int_clear;
+
+  assign int_events[INT_CQ_STALL] = cq_stall;
+  assign int_events[INT_REC_DROP] = ev_rec_drop;
+  assign int_events[INT_ACK_DROP] = stat_ev.drop_window || stat_ev.drop_state;
+  assign int_events[INT_NAK] = stat_ev.nak_seq || stat_ev.nak_rnr || stat_ev.nak_remote_access
+      || stat_ev.nak_invalid_req || stat_ev.nak_remote_op;
+  assign int_events[INT_TIMEOUT] = stat_ev.timeout;
+  assign int_events[INT_QP_ERROR] = stat_ev.err_valid;
+  assign int_events[INT_CMD_DONE] = cmd_done;
+
+  assign int_clear = (wr && word == REG_INT_STATUS) ? pwdata[INT_CAUSES-1:0] : '0;
+
+  // an event in the cycle of the clearing write stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status <= '0;
+      int_enable <= '0;
+    end else begin
+      int_status <= (int_status & ~int_clear) | int_events;
+      if (wr && word == REG_INT_ENABLE) int_enable <= pwdata[INT_CAUSES-1:0];
+    end
+  end
+
   assign irq = |(int_status & int_enable);
 
   // ===========================================================================
   // CQ table
   // ===========================================================================
 
-  logic [     CQN_W-1:0] cq_index;
-  logic [CQ_FIELD_W-1:0] cq_field;
-  logic [63:CQ_BASE_LSB] cq_base    [NUM_CQ];
-  logic [           4:0] cq_log_size[NUM_CQ];
-  logic [    WIDX_W-1:0] cq_pi      [NUM_CQ];
-  logic [    WIDX_W-1:0] cq_ci      [NUM_CQ];
-  logic                  cq_phase   [NUM_CQ];
-  logic [    WIDX_W-1:0] adv_pi;
-  logic [    WIDX_W-1:0] adv_mask;
-  logic                  adv_wrap;
+  logic      [     CQN_W-1:0] cq_index;
+  cq_field_e                  cq_field;
+  logic      [63:CQ_BASE_LSB] cq_base    [NUM_CQ];
+  logic      [ CQ_SIZE_W-1:0] cq_log_size[NUM_CQ];
+  logic      [    WIDX_W-1:0] cq_pi      [NUM_CQ];
+  logic      [    WIDX_W-1:0] cq_ci      [NUM_CQ];
+  logic                       cq_phase   [NUM_CQ];
+  logic      [    WIDX_W-1:0] adv_pi;
+  logic      [    WIDX_W-1:0] adv_mask;
+  logic                       adv_wrap;
 
-  assign cq_index = word[CQN_W+2:3];
-  assign cq_field = word[CQ_FIELD_W-1:0];
+  assign cq_index = word[CQN_W+CQ_FIELD_W-1:CQ_FIELD_W];
+  assign cq_field = cq_field_e'(word[CQ_FIELD_W-1:0]);
 
   // the phase flips when the producer index wraps to slot 0 of the ring
   always_comb begin
     adv_pi = cq_pi[cq_adv_cqn] + 1'b1;
     for (int bit_index = 0; bit_index < WIDX_W; bit_index++) begin
-      adv_mask[bit_index] = 5'(bit_index) < cq_log_size[cq_adv_cqn];
+      adv_mask[bit_index] = CQ_SIZE_W'(bit_index) < cq_log_size[cq_adv_cqn];
     end
     adv_wrap = (adv_pi & adv_mask) == '0;
   end
@@ -300,7 +290,7 @@ module lyr_regs
           CQ_BASE_LO: cq_base[cq_index][31:CQ_BASE_LSB] <= pwdata[31:CQ_BASE_LSB];
           CQ_BASE_HI: cq_base[cq_index][63:32] <= pwdata;
           CQ_LOG_SIZE: begin
-            cq_log_size[cq_index] <= pwdata[4:0];
+            cq_log_size[cq_index] <= pwdata[CQ_SIZE_W-1:0];
             cq_pi[cq_index]       <= '0;
             cq_ci[cq_index]       <= '0;
             cq_phase[cq_index]    <= 1'b1;
@@ -325,17 +315,26 @@ module lyr_regs
   // Read data
   // ===========================================================================
 
-  logic [31:0] cq_read;
+  logic [APB_DATA_W-1:0] cq_read;
+  logic [APB_DATA_W-1:0] stats_read;
+  logic [APB_DATA_W-1:0] status;
 
   always_comb begin
     unique case (cq_field)
       CQ_BASE_LO:  cq_read = {cq_base[cq_index][31:CQ_BASE_LSB], {CQ_BASE_LSB{1'b0}}};
       CQ_BASE_HI:  cq_read = cq_base[cq_index][63:32];
-      CQ_LOG_SIZE: cq_read = 32'(cq_log_size[cq_index]);
-      CQ_CI:       cq_read = 32'(cq_ci[cq_index]);
-      CQ_PI:       cq_read = 32'({cq_phase[cq_index], cq_pi[cq_index]});
+      CQ_LOG_SIZE: cq_read = APB_DATA_W'(cq_log_size[cq_index]);
+      CQ_CI:       cq_read = APB_DATA_W'(cq_ci[cq_index]);
+      CQ_PI:       cq_read = APB_DATA_W'({cq_phase[cq_index], cq_pi[cq_index]});
       default:     cq_read = '0;
     endcase
+  end
+
+  always_comb begin
+    status                     = '0;
+    status[STATUS_CQ_STALL]    = cq_stall;
+    status[STATUS_QP_CMD_BUSY] = cmd_busy;
+    status[STATUS_DB_FULL]     = !db_push_ready;
   end
 
   always_comb begin
@@ -343,29 +342,52 @@ module lyr_regs
     if (cq_hit) begin
       read_data = cq_read;
     end else if (data_hit) begin
-      read_data = qp_data[word[3:0]];
+      read_data = qp_data[word[DATA_SEL_W-1:0]];
     end else begin
       unique case (word)
-        A_ID:             read_data = LYR_ID_VALUE;
-        A_VERSION:        read_data = LYR_VERSION_VALUE;
-        A_CTRL:           read_data = 32'(enable);
-        A_STATUS:         read_data = 32'({cmd_busy, cq_stall});
-        A_SRC_MAC_LO:     read_data = src_mac[31:0];
-        A_SRC_MAC_HI:     read_data = 32'(src_mac[47:32]);
-        A_IP_TTL:         read_data = 32'(ttl);
-        A_TICK_PRESCALE:  read_data = 32'(prescale);
-        A_CREDIT_FREE:    read_data = 32'(credit_free);
-        A_RSP_FREE:       read_data = 32'(rsp_free);
-        A_INT_STATUS:     read_data = 32'(int_status);
-        A_INT_ENABLE:     read_data = 32'(int_enable);
-        A_QP_CMD_STATUS:  read_data = 32'(cmd_busy);
-        A_CNT_FRAMES:     read_data = cnt_frames;
-        A_CNT_QPC_ACCESS: read_data = cnt_qpc_access;
-        A_CNT_REC_DROP:   read_data = cnt_rec_drop;
-        default:          read_data = '0;
+        REG_ID:              read_data = LYR_ID_VALUE;
+        REG_VERSION:         read_data = LYR_VERSION_VALUE;
+        REG_CTRL:            read_data = APB_DATA_W'(enable);
+        REG_STATUS:          read_data = status;
+        REG_SRC_MAC_LO:      read_data = src_mac[31:0];
+        REG_SRC_MAC_HI:      read_data = APB_DATA_W'(src_mac[47:32]);
+        REG_IP_TTL:          read_data = APB_DATA_W'(ttl);
+        REG_TICK_PRESCALE:   read_data = APB_DATA_W'(prescale);
+        REG_CREDIT_FREE:     read_data = APB_DATA_W'(credit_free);
+        REG_RSP_FREE:        read_data = APB_DATA_W'(rsp_free);
+        REG_INT_STATUS:      read_data = APB_DATA_W'(int_status);
+        REG_INT_ENABLE:      read_data = APB_DATA_W'(int_enable);
+        REG_ACKREQ_INTERVAL: read_data = APB_DATA_W'(ackreq_log);
+        REG_QP_CMD_STATUS:   read_data = APB_DATA_W'(cmd_busy);
+        default:             read_data = stats_read;
       endcase
     end
   end
+
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  logic stats_pending;
+
+  lyr_regs_stats #(
+      .stat_ev_t(stat_ev_t)
+  ) u_stats (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pending       (stats_pending),
+      .ev_frame      (ev_frame),
+      .ev_frame_bytes(ev_frame_bytes),
+      .ev_qpc_access (ev_qpc_access),
+      .ev_rec_drop   (ev_rec_drop),
+      .ev_cmpl       (cq_adv_valid),
+      .stat_ev       (stat_ev),
+      .rd            (rd),
+      .wr            (wr),
+      .word          (word),
+      .wdata         (pwdata),
+      .rdata         (stats_read)
+  );
 
   // ===========================================================================
   // Doorbell queue
@@ -402,9 +424,9 @@ module lyr_regs
   qp_cmd_e cmd_code;
   qpc_t    image;
 
-  assign cmd_code = qp_cmd_e'(pwdata[19:16]);
-  assign cmd_start = wr && cmd_hit && !cmd_busy
-      && (cmd_code == QPCMD_WRITE || cmd_code == QPCMD_READ || cmd_code == QPCMD_MODIFY);
+  assign cmd_code  = qp_cmd_e'(pwdata[19:16]);
+  assign cmd_known = cmd_code == QPCMD_WRITE || cmd_code == QPCMD_READ || cmd_code == QPCMD_MODIFY;
+  assign cmd_start = wr && cmd_hit && !cmd_busy && cmd_known;
 
   always_comb begin
     for (int index = 0; index < DATA_WORDS; index++) begin
@@ -427,6 +449,7 @@ module lyr_regs
       .start_state    (pwdata[26:24]),
       .image          (image),
       .busy           (cmd_busy),
+      .done           (cmd_done),
       .data_load      (data_load),
       .data_word      (data_word),
       .ring_cfg_valid (ring_cfg_valid),
@@ -458,7 +481,8 @@ module lyr_regs
 
   // A stall edge must reach INT_STATUS, so it keeps the clock running until
   // it is recorded.
-  assign active = psel || pready || cmd_busy || db_valid || (cq_stall && !int_status[INT_CQ_STALL]);
+  assign active = psel || pready || cmd_busy || db_valid || stats_pending
+      || (cq_stall && !int_status[INT_CQ_STALL]);
 
   // ===========================================================================
   // Assertions
@@ -470,11 +494,16 @@ module lyr_regs
       paddr
   ) && $stable(
       pwrite
+  ) && $stable(
+      pwdata
   ))
   else $error("lyr_regs: APB request changed in its access phase");
   a_pready_single :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
   else $error("lyr_regs: pready held for two cycles");
+  a_pslverr_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("lyr_regs: pslverr without pready");
   a_db_push :
   assert property (@(posedge clk) disable iff (!rst_n) db_push |-> db_push_ready)
   else $error("lyr_regs: doorbell pushed into a full queue");
@@ -484,6 +513,12 @@ module lyr_regs
       db
   ))
   else $error("lyr_regs: doorbell changed while stalled");
+  a_ackreq_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ackreq_log <= ACKREQ_LOG_W'(ACKREQ_LOG_MAX))
+  else $error("lyr_regs: AckReq interval above the longest");
+  a_cmd_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_busy)
+  else $error("lyr_regs: QP command still busy after it finished");
 `endif
 
 endmodule

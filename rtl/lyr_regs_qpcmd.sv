@@ -21,6 +21,7 @@ module lyr_regs_qpcmd
     input  logic    [      2:0] start_state,
     input  qpc_t                image,
     output logic                busy,
+    output logic                done,
 
     // READ result into QP_DATA
     output logic data_load,
@@ -74,6 +75,7 @@ module lyr_regs_qpcmd
   logic                   rtx_done;
 
   assign busy = state != CMD_IDLE;
+  assign done = state == CMD_RELEASE;
 
   // ===========================================================================
   // IPv4 partial checksum

@@ -1,10 +1,12 @@
 rtl/lyr_pkg.sv
+rtl/lyr_regs_pkg.sv
 rtl/lyr_clock_gate.sv
 rtl/lyr_rst_sync.sv
 rtl/lyr_fifo.sv
 rtl/lyr_skid.sv
 rtl/lyr_ram_1p.sv
 rtl/lyr_ram_1r1w.sv
+rtl/lyr_regs_stats.sv
 rtl/lyr_regs_qpcmd.sv
 rtl/lyr_regs.sv
 rtl/lyr_sched_pick.sv

@@ -184,6 +184,9 @@ module lyr_rnic_tx
   hdr_beat_t                  hb;
   logic                       hb_ready;
   logic                       ev_frame;
+  logic [FRAME_BYTES_W-1:0]   ev_frame_bytes;
+  logic [11:0]                ackreq_mask;
+  lyr_regs_pkg::stat_ev_t     stat_ev;
 
   logic                       iss_valid;
   issue_rec_t                 iss;
@@ -251,7 +254,7 @@ module lyr_rnic_tx
   logic [CG_UNITS-1:0] unit_clk;
 
   assign unit_wake[CG_REGS] = s_apb_psel | qpc_rsp_valid[3] | regs_hold_ack_valid | cq_adv_valid
-      | ev_frame | ev_qpc_access | ev_rec_drop;
+      | ev_frame | ev_qpc_access | ev_rec_drop | (|stat_ev);
   assign unit_wake[CG_SCHED] = sched_cfg_valid | fetch_need_valid | work_upd_valid | checkin_valid
       | (|hold_valid) | block_valid | credit_ret_valid | cred_req_valid;
   assign unit_wake[CG_PREFETCH] = db_valid | ring_cfg_valid | fetch_req_valid | head_req_valid
@@ -318,6 +321,7 @@ module lyr_rnic_tx
       .prdata         (s_apb_prdata),
       .pslverr        (s_apb_pslverr),
       .glb_cfg        (glb_cfg),
+      .ackreq_mask    (ackreq_mask),
       .db_valid       (db_valid),
       .db             (db),
       .db_ready       (db_ready),
@@ -346,8 +350,10 @@ module lyr_rnic_tx
       .rsp_free       (rsp_free),
       .cq_stall       (cq_stall),
       .ev_frame       (ev_frame),
+      .ev_frame_bytes (ev_frame_bytes),
       .ev_qpc_access  (ev_qpc_access),
       .ev_rec_drop    (ev_rec_drop),
+      .stat_ev        (stat_ev),
       .irq            (irq)
   );
 
@@ -571,7 +577,8 @@ module lyr_rnic_tx
       .tx_tlast (m_axis_tx_tlast),
       .tx_tvalid(tx_tvalid),
       .tx_tready(m_axis_tx_tready & run),
-      .ev_frame (ev_frame)
+      .ev_frame (ev_frame),
+      .ev_frame_bytes(ev_frame_bytes)
   );
 
   assign m_axis_tx_tvalid = tx_tvalid & run;
@@ -597,6 +604,9 @@ module lyr_rnic_tx
   );
 
   assign s_axis_rec_tready = rec_tready & run;
+
+  // The retransmit unit reports no statistics events until recovery is built.
+  assign stat_ev = '0;
 
   lyr_rtx #(
       .CFG(CFG)

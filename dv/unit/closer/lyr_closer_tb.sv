@@ -31,6 +31,7 @@ module lyr_closer_tb
     output logic                 tx_tvalid,
     input  logic                 tx_tready,
     output logic                 ev_frame,
+    output logic [FRAME_BYTES_W-1:0] ev_frame_bytes,
 
     // CRC alone
     output logic              crc_busy,
@@ -78,7 +79,8 @@ module lyr_closer_tb
       .tx_tlast (tx_tlast),
       .tx_tvalid(tx_tvalid),
       .tx_tready(tx_tready),
-      .ev_frame (ev_frame)
+      .ev_frame (ev_frame),
+      .ev_frame_bytes(ev_frame_bytes)
   );
 
   lyr_crc32_d256 u_crc (
