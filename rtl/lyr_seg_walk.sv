@@ -195,7 +195,9 @@ module lyr_seg_walk
       && (inl_used != INL_CNT_W'(SEG_INL_DEPTH)) && !((w_inl_beat == 4'd1) && inl_rd_push);
   assign inl_from_beat = inl_step && (w_inl_beat == 4'd1);
   assign inl_read = inl_step && (w_inl_beat != 4'd1);
-  assign inl_all       = (w_cmd_sent || inl_cmd)
+  // The inline counters keep their values once the packet has left, so the finish is gated by
+  // w_valid. Otherwise a packet held back by a full done queue would finish again when idle.
+  assign inl_all       = w_valid && is_inline && (w_cmd_sent || inl_cmd)
       && ((w_inl_beat > {1'b0, inl_beats}) || (inl_step && (w_inl_beat == {1'b0, inl_beats})));
 
   assign prefetch = w_valid && (w_desc.mode == WM_SGL) && w_pos.index[0] && !w_pos.open

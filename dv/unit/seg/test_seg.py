@@ -334,6 +334,18 @@ async def test_inline(dut):
 
 
 @cocotb.test()
+async def test_inline_done_stall(dut):
+    """Inline packets that end while the done queue is full, with the walk idle behind them."""
+    start_clock(dut)
+    rng = random.Random(141)
+    qpns = [4, 5, 6]
+    contexts = make_contexts(rng, qpns, lambda qpn: 1)
+    wqes = {qpn: [inline_wqe(rng, WQE_SEND, rng.randint(1, 64)) for _ in range(30)] for qpn in qpns}
+    knobs = Knobs(grant_gap=0.9, hdr_ready=0.1)
+    await run_case(dut, 142, knobs, contexts, wqes)
+
+
+@cocotb.test()
 async def test_read_split(dut):
     """Long Reads cut to the credits granted, including none at all."""
     start_clock(dut)
