@@ -23,11 +23,7 @@ module lyr_fifo #(
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // The array covers every pointer value, so a depth that is not a power of
-  // two reads no word past its end. The words above DEPTH are never written.
-  localparam int MEM_DEPTH = 1 << PTR_W;
-
-  T                 mem[MEM_DEPTH];
+  T                 mem[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;
@@ -35,8 +31,15 @@ module lyr_fifo #(
 
   assign in_ready  = (count != CNT_W'(DEPTH));
   assign out_valid = (count != '0);
-  assign out_data  = mem[rd_ptr];
   assign push      = in_valid & in_ready;
+
+  // The pointers wrap at DEPTH. Below a power of two the guard keeps the read
+  // inside the array for synthesis, which cannot see that bound.
+  if ((DEPTH & (DEPTH - 1)) == 0) begin : g_read_full
+    assign out_data = mem[rd_ptr];
+  end else begin : g_read_guarded
+    assign out_data = (rd_ptr < PTR_W'(DEPTH)) ? mem[rd_ptr] : mem[0];
+  end
   assign pop       = out_valid & out_ready;
 
   // pointers and count
