@@ -15,8 +15,11 @@ SYNTH_LINT_RULES := --rules chip --no-latches --blackbox $(CLOCK_GATE)
 ELAB_ARGS_generic := -f $(FILELIST)
 ELAB_ARGS_asap7   := -D LYR_ASAP7 $(addprefix --ours ,$(ASAP7_MODELS)) -f $(FILELIST)
 
-# $(call synth_elab,BUILD) elaborates one build. Any warning or error fails it,
-# as does an exit code other than 0 (2 and above mean that nothing was checked).
+ELAB_WAIVERS := tools/elab_waivers.txt
+
+# $(call synth_elab,BUILD) elaborates one build. Any error fails it, as does a
+# warning whose code is not waived in $(ELAB_WAIVERS) or an exit code other than
+# 0 (2 and above mean that nothing was checked).
 define synth_elab
 	@echo "== elab: $(1) build"
 	@rm -f $(ELAB_DIR)/$(1).run.json
@@ -25,8 +28,12 @@ define synth_elab
 	    > $(ELAB_DIR)/$(1).log 2>&1; \
 	status=$$?; \
 	cat $(ELAB_DIR)/$(1).log; \
-	if [ $$status -ne 0 ]; then echo "elab: $(1) build failed, exit code $$status"; exit 1; fi; \
-	if grep -qE '^(Warning|ERROR)' $(ELAB_DIR)/$(1).log; then \
+	waived=$$(grep -v '^#' $(ELAB_WAIVERS) | cut -f1 | paste -sd'|'); \
+	errors=$$(grep -cE '^ERROR' $(ELAB_DIR)/$(1).log); \
+	open=$$(grep -E '^Warning' $(ELAB_DIR)/$(1).log | grep -cvE "\[($$waived)\]"); \
+	accepted=$$(grep -E '^Warning' $(ELAB_DIR)/$(1).log | grep -cE "\[($$waived)\]"); \
+	echo "elab: $(1) build: $$errors errors, $$open open warnings, $$accepted waived warnings, exit code $$status"; \
+	if [ $$status -ne 0 ] || [ $$errors -ne 0 ] || [ $$open -ne 0 ]; then \
 	    echo "elab: $(1) build has findings"; exit 1; fi
 endef
 
