@@ -20,7 +20,7 @@ SLANG        ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(LINT_DIR)/verilator $(WAIVERS)
 SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
 
-.PHONY: all lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
+.PHONY: all mutants model lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
 
 all: lint elab test
 
@@ -88,6 +88,18 @@ synth:
 
 test:
 	$(PYTHON) dv/run.py all
+
+# =============================================================================
+# Mutants and protocol models
+# =============================================================================
+
+# deliberate test bugs of the units listed in dv/mutants/enabled.txt
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run
+
+# outside CI
+model:
+	dv/model/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)
