@@ -32,7 +32,7 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - high
      - Reads are cut at 512-byte host address boundaries as well as at SGE ends, so every read is at most
        16 beats and reads of one SGE meet on beat boundaries.
-     - ``tests/test_payload::test_sge_offsets``; ``unit/seg``; ``unit/dma``
+     - ``tests/test_payload::test_sge_offsets``; ``unit/seg::test_sge_offsets``
    * - R2
      - A remote access NAK or a modify to error in the middle of a 1 MB Write completes the partly sent WQE
        from tracking, and the flush completes it again.
@@ -46,7 +46,8 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - high
      - Nothing between checkout and check-in waits on the ACK path. One credit is reserved at grant, a Read
        request takes what is free and is cut to match, and long Reads go out as several requests.
-     - ``tests/test_reads::test_long_read_split``; hold part not built yet
+     - ``tests/test_reads::test_long_read_split``, ``tests/test_reads::test_read_limited_credits``; the
+       hold part is not built yet
    * - R4
      - A QP moved to error or reset keeps its credits, and about ten such errors exhaust the pool.
      - high
@@ -73,7 +74,7 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A payload read error names the oldest tracked WQE as the cause instead of the WQE whose read failed.
      - medium
      - The failure report carries the failed packet's WQE index.
-     - ``unit/dma`` (report fields); completion part not built yet
+     - ``unit/dma::test_read_errors`` (report fields); the completion part is not built yet
    * - R9
      - A QP in an RNR wait is moved to error, and the later expiry rewinds a flushed QP.
      - medium
@@ -99,29 +100,30 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - The walk computes a read's length with a subtract, a 32-bit minimum and a 64-bit add in one cycle.
      - medium
      - The walk takes two cycles per read or prepares per-SGE lengths ahead.
-     - synthesis at 575 MHz (not run yet)
+     - ``make synth``: the walk's read length has no failing endpoint and meets 575 MHz by the
+       synthesis tool's layout estimate
    * - R14
      - The frame FIFO is over 4,096 bits but is missing from the memory table.
      - low
      - Listed as a 1R1W RAM.
-     - synthesis with macros (not run yet)
+     - ``make synth``: the frame FIFO maps to five fakeregfile_64x64 macros
    * - R15
      - QP 5 alone with W0 and W1 posted is granted again before W0's release is applied, and W0 is sent twice.
      - high
      - Busy clears only when the prefetch unit reports the release applied, with the has-work update. The
        checkout entry serves reads until its write reaches the RAM.
-     - ``tests/test_basic::test_back_to_back_sends``; ``unit/qpc``
+     - ``tests/test_basic::test_back_to_back_sends``; ``unit/qpc::test_hazards_directed``
    * - R16
      - Two fetches of one QP return in reverse order and the second fetch's slot is linked as the head.
      - high
      - Slots are linked in ring order at fetch issue and a WQE is complete only when all its slots arrived.
-     - ``unit/prefetch::test_reverse_return``
+     - ``unit/prefetch::test_reverse_return``; ``tests/test_rings::test_fetch_reverse``
    * - R17
      - A 4 KB Write of one large SGE and twelve 8-byte SGEs starts with 16 beats buffered and runs dry.
      - high
      - The walk counts the streamer's bubbles and the frame FIFO starts a frame once it holds the frame or
        one beat more than that count.
-     - ``tests/test_payload::test_tiny_sges``; ``unit/closer``
+     - ``tests/test_payload::test_tiny_sges``; ``unit/closer::closer_bubbles_ready_mac``
    * - R18
      - Weights 4 and 1 share 1:1 because the busy interlock hides that a QP spent its round.
      - medium
@@ -131,12 +133,13 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A 128-slot ring at a 4 KB boundary fetches slots 62 to 65 in one burst across 4 KB.
      - medium
      - Fetches also end at 256-byte boundaries and ring bases are 256-byte aligned.
-     - ``unit/prefetch::test_ring_sizes``; AXI check in ``tb/env.py``
+     - ``unit/prefetch::test_every_ring_size``; ``tests/test_rings::test_ring_sizes`` with the AXI
+       check in ``tb/host.py``
    * - R20
      - An ACK for a message whose issue record is still queued is dropped as out of window.
      - medium
      - Pending issue records are applied before the next ACK record.
-     - ``unit/rtx::test_ack_after_issue``
+     - ``unit/rtx::test_ack_after_issue``; ``tests/test_acks::test_ack_fast``
    * - R21
      - Pad appended to a 4-byte boundary of the frame is off by two, since the BTH starts at byte 42.
      - high
@@ -161,7 +164,7 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        healthy QPs time out until their retries run out.
      - high
      - AckReq is also set on every packet whose PSN ends in binary 11.
-     - ``unit/seg`` (AckReq rule); ``tests/test_basic::test_ackreq``
+     - ``unit/seg::test_psn_wrap`` (AckReq rule); ``tests/test_basic::test_ackreq``
    * - C3
      - One lost response of a long Read causes an implied sequence error for each later stale response, and
        seven retries go within about 10 us.
