@@ -813,15 +813,22 @@ arrives.
 10.1 Status of this section
 ---------------------------
 
-The acknowledgement and completion rules of section 9.4 are built. The other events of this section are
-specified here and not yet built. NAKs, timeouts and read errors are accepted and have no effect yet. A
-READ_RSP record past the expected PSN, or an ACK that passes a Read still missing responses, completes the
-messages before that Read and returns their credits, and has no further effect. MODIFY to ERROR or RESET only
-changes the state field, and the ``max_rd`` limit is not enforced. The retransmit unit does not report its
-events to the registers yet, so INT_STATUS bits ACK_DROP, NAK, TIMEOUT and QP_ERROR are never set, the error
-log stays empty, and CNT_ACK_DROP_WINDOW, CNT_ACK_DROP_STATE, CNT_RETX, CNT_TIMEOUT, CNT_RNR_WAIT and the
-CNT_NAK counters read zero. The segmenter does not yet read ACKREQ_INTERVAL. The README's known issues list
-them.
+The hold and the sequence error NAK are built. A sequence error NAK holds its QP, and ACK and READ_RSP
+records behind it wait until the hold is released. Issue records already sent are applied first. The NAK then
+completes the messages before its PSN, rewinds the send state to the oldest unacknowledged PSN and releases
+the entries and credits it discards. The QP's buffered WQEs are dropped and fetched again from the rewound WQE
+before the hold is released. A sequence error NAK outside the window of section 9.4, or for a QP not in RTS,
+is dropped after the hold. The retransmit unit reports its events to the registers, so CNT_NAK_SEQ, CNT_RETX,
+CNT_ACK_DROP_WINDOW, CNT_ACK_DROP_STATE and the other CNT_NAK counters count, and INT_STATUS bits ACK_DROP and
+NAK are set.
+
+The other events of this section are specified here and not yet built. The retry count is not decremented,
+so a sequence error NAK rewinds however often it arrives. RNR NAKs and remote error NAKs are counted by kind
+and have no other effect. Local ACK timeouts and payload read errors have no effect. A READ_RSP record past
+the expected PSN, or an ACK that passes a Read still missing responses, completes the messages before that
+Read, returns their credits and has no further effect. MODIFY to ERROR or RESET only changes the state field,
+and the ``max_rd`` limit is not enforced. CNT_TIMEOUT and CNT_RNR_WAIT read zero, INT_STATUS bits TIMEOUT and
+QP_ERROR are never set, and the error log stays empty. The README's known issues list them.
 
 11. Ordering and contention
 ===========================

@@ -153,6 +153,9 @@ module lyr_rnic_tx
   logic                       release_valid;
   release_t                   rel;
   logic                       release_ready;
+  logic                       flush_valid;
+  wqe_flush_t                 flush;
+  logic                       flush_ready;
 
   logic                       build_valid;
   build_cmd_t                 build;
@@ -258,7 +261,7 @@ module lyr_rnic_tx
   assign unit_wake[CG_SCHED] = sched_cfg_valid | fetch_need_valid | work_upd_valid | checkin_valid
       | (|hold_valid) | block_valid | credit_ret_valid | cred_req_valid;
   assign unit_wake[CG_PREFETCH] = db_valid | ring_cfg_valid | fetch_req_valid | head_req_valid
-      | release_valid | wqe_r_valid;
+      | release_valid | wqe_r_valid | flush_valid;
   assign unit_wake[CG_QPC] = |qpc_req_valid;
   assign unit_wake[CG_SEG] = grant_valid | qpc_rsp_valid[0] | wqe_valid | build_valid
       | cred_rsp_valid;
@@ -282,7 +285,7 @@ module lyr_rnic_tx
   assign unit_hold[CG_DMA] = 1'b0;
   assign unit_hold[CG_HDR] = 1'b0;
   assign unit_hold[CG_CLOSER] = ev_frame;
-  assign unit_hold[CG_RTX] = credit_ret_valid | hold_valid[HOLD_RTX] | block_valid;
+  assign unit_hold[CG_RTX] = credit_ret_valid | hold_valid[HOLD_RTX] | block_valid | (|stat_ev);
   assign unit_hold[CG_CMPL] = cq_adv_valid;
   assign unit_hold[CG_AXI] = 1'b0;
   assign unit_hold[CG_REC] = ev_rec_drop;
@@ -435,7 +438,10 @@ module lyr_rnic_tx
       .wqe_ready       (wqe_ready),
       .release_valid   (release_valid),
       .rel             (rel),
-      .release_ready   (release_ready)
+      .release_ready   (release_ready),
+      .flush_valid     (flush_valid),
+      .flush           (flush),
+      .flush_ready     (flush_ready)
   );
 
   // ===========================================================================
@@ -605,9 +611,6 @@ module lyr_rnic_tx
 
   assign s_axis_rec_tready = rec_tready & run;
 
-  // The retransmit unit reports no statistics events until recovery is built.
-  assign stat_ev = '0;
-
   lyr_rtx #(
       .CFG(CFG)
   ) u_rtx (
@@ -639,9 +642,13 @@ module lyr_rnic_tx
       .qpc_req_ready   (qpc_req_ready[2]),
       .qpc_rsp_valid   (qpc_rsp_valid[2]),
       .qpc_rsp         (qpc_rsp[2]),
+      .flush_valid     (flush_valid),
+      .flush           (flush),
+      .flush_ready     (flush_ready),
       .cmpl_valid      (cmpl_valid),
       .cmpl            (cmpl),
-      .cmpl_ready      (cmpl_ready)
+      .cmpl_ready      (cmpl_ready),
+      .stat_ev         (stat_ev)
   );
 
   lyr_cmpl_writer #(

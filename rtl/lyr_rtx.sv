@@ -13,7 +13,9 @@ module lyr_rtx
     parameter type      hold_req_t  = lyr_pkg::hold_req_t,
     parameter type      qpc_req_t   = lyr_pkg::qpc_req_t,
     parameter type      qpc_rsp_t   = lyr_pkg::qpc_rsp_t,
-    parameter type      cmpl_t      = lyr_pkg::cmpl_t
+    parameter type      cmpl_t      = lyr_pkg::cmpl_t,
+    parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t,
+    parameter type      stat_ev_t   = lyr_regs_pkg::stat_ev_t
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -53,10 +55,18 @@ module lyr_rtx
     input  logic     qpc_rsp_valid,
     input  qpc_rsp_t qpc_rsp,
 
+    // prefetch, slot flush and refetch
+    output logic       flush_valid,
+    output wqe_flush_t flush,
+    input  logic       flush_ready,
+
     // completions
     output logic  cmpl_valid,
     output cmpl_t cmpl,
-    input  logic  cmpl_ready
+    input  logic  cmpl_ready,
+
+    // statistics
+    output stat_ev_t stat_ev
 );
 
   localparam int NUM_QP = CFG.num_qp;
@@ -70,6 +80,7 @@ module lyr_rtx
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
   localparam int EVENT_W = 32;
+  localparam logic [7:0] SYN_NAK_SEQ = 8'h60;
 
 
   // ===========================================================================
@@ -90,13 +101,14 @@ module lyr_rtx
   } entry_t;
 
   localparam int CFG_FIELDS_W = 3 + 3 + 5 + 3 + CQN_W + 3;
-  localparam int LIST_W = 2 * PSN_W + 2 * PTR_W + 1;
+  localparam int LIST_W = 2 * PSN_W + 2 * PTR_W + 1 + CNT_W;
   localparam int SPARE_W = ROW_W - CFG_FIELDS_W - LIST_W - $bits(entry_head_t);
 
   // The tail entry's fixed fields sit in the row, so extending a Read writes
   // the pool without reading it first.
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
+    logic [CNT_W-1:0]   count;       // entries in the list
     entry_head_t        tail_entry;
     logic [PSN_W-1:0]   nxt;         // one past the newest tracked PSN
     logic [PSN_W-1:0]   una;         // oldest unacknowledged PSN
@@ -259,21 +271,33 @@ module lyr_rtx
   // Record engine state
   // ===========================================================================
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_WRITE,
     ST_CHECK,
     ST_DECIDE,
     ST_WALK,
-    ST_FINISH
+    ST_FINISH,
+    ST_HEAD,
+    ST_CTX,
+    ST_REWIND,
+    ST_APPLY,
+    ST_RELEASE
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     JOB_APPEND,
     JOB_EXTEND,
     JOB_CONFIG,
-    JOB_ACK
+    JOB_ACK,
+    JOB_NAK
   } job_e;
+
+  typedef enum logic [1:0] {
+    HOLD_NONE,
+    HOLD_WAIT,
+    HOLD_HELD
+  } hold_state_e;
 
   state_e                state;
   job_e                  job;
@@ -287,6 +311,7 @@ module lyr_rtx
   logic                  known_q;
   qp_row_t               row_q;
   logic    [  PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
+  logic    [  PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
 
   // free list, threaded through the link RAM
   logic    [  PTR_W-1:0] free_head;
@@ -310,6 +335,43 @@ module lyr_rtx
   logic    [EVENT_W-1:0] cnt_rd_err;
   logic    [EVENT_W-1:0] cnt_hold_ack;
 
+  // After the retirement walk the list head holds the rewind PSN, which is the
+  // oldest unacknowledged one. The head stays if the rewind lands inside its
+  // message, and everything behind it goes back to the free list at once.
+  typedef struct packed {
+    logic              keep;
+    logic              reopen;       // a kept Read takes its further requests again
+    logic              chain_any;
+    logic [PTR_W-1:0]  chain_start;
+    logic [CNT_W-1:0]  chain_count;
+    logic [CRED_W-1:0] discard;
+    logic [LEN_W-1:0]  msg_ofs;
+  } rewind_t;
+
+  entry_t                  head_entry;
+  logic        [PTR_W-1:0] head_next;
+  logic                    head_load;
+  logic        [PSN_W-1:0] head_ofs;
+  logic        [PSN_W-1:0] head_last_plus;
+  logic                    head_ofs_ok;
+  logic                    ctx_sent;
+  qpc_t                    rsp_word;
+  qpc_t                    ctx_word;
+  qpc_t                    ctx_rewound;
+  rewind_t                 rewind;
+  rewind_t                 rewind_next;
+  qp_row_t                 row_rewound;
+  logic                    apply_qpc_done;
+  logic                    apply_flush_done;
+  logic                    apply_done;
+  logic                    ctx_rsp;
+
+  logic                    state_drop;
+  logic                    nak_drop;
+  logic                    nak_skip;
+  logic                    walk_skip;
+  logic                    decide_nak;
+
   // ===========================================================================
   // Record selection
   // ===========================================================================
@@ -319,24 +381,35 @@ module lyr_rtx
   // before the next acknowledgement. The one exception is an append with no
   // free entry, which lets acknowledgements free some.
 
-  logic                  is_nak;
-  logic                  pick;
-  logic                  iss_blocked;
-  logic                  take_iss;
-  logic                  take_append;
-  logic                  take_extend;
-  logic                  take_other;
-  logic                  take_cfg;
-  logic                  take_ack;
-  logic                  take_nak;
-  job_e                  pick_job;
-  logic    [  QPN_W-1:0] pick_qpn;
+  logic                    is_nak;
+  logic                    is_seq_nak;
+  logic                    seq_wait;
+  hold_state_e             hold_state;
+  logic        [QPN_W-1:0] hold_qpn;
+  logic                    hold_start;
+  logic                    hold_acked;
+  logic                    pick;
+  logic                    iss_blocked;
+  logic                    take_iss;
+  logic                    take_append;
+  logic                    take_extend;
+  logic                    take_other;
+  logic                    take_cfg;
+  logic                    take_ack;
+  logic                    take_nak;
+  logic                    take_seq;
+  job_e                    pick_job;
+  logic        [QPN_W-1:0] pick_qpn;
 
   assign is_nak      = !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
   assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
   assign iss_blocked = iss_head.kind == ISS_MESSAGE && !entry_avail;
 
-  // hold acknowledgements have no action until recovery holds QPs itself
+  // A sequence error NAK stays at the head of the queue until its QP is held,
+  // and the records behind it wait with it. Issue records keep flowing, which
+  // is what brings the hold acknowledgement.
+  assign is_seq_nak  = is_nak && ack_head.syndrome == SYN_NAK_SEQ;
+  assign seq_wait    = is_seq_nak && hold_state != HOLD_HELD;
   assign pick        = state == ST_IDLE;
   assign take_cfg    = pick && cfg_head_valid;
   assign take_iss    = pick && !take_cfg && iss_head_valid && !iss_blocked;
@@ -344,13 +417,44 @@ module lyr_rtx
   assign take_extend = take_iss && iss_head.kind == ISS_READ;
   assign take_other  = take_iss && !take_append && !take_extend;
   assign take_ack    = pick && !take_cfg && !take_iss && ack_head_valid && !is_nak;
-  assign take_nak    = pick && !take_cfg && !take_iss && ack_head_valid && is_nak;
+  assign take_nak    = pick && !take_cfg && !take_iss && ack_head_valid && is_nak && !is_seq_nak;
+  assign take_seq    = pick && !take_cfg && !take_iss && ack_head_valid && is_seq_nak && !seq_wait;
 
   always_comb begin
     pick_job = JOB_ACK;
     if (take_cfg) pick_job = JOB_CONFIG;
     else if (take_append) pick_job = JOB_APPEND;
     else if (take_extend) pick_job = JOB_EXTEND;
+    else if (take_seq) pick_job = JOB_NAK;
+  end
+
+  // ===========================================================================
+  // Hold of the QP under recovery
+  // ===========================================================================
+
+  assign hold_start = hold_state == HOLD_NONE && ack_head_valid && is_seq_nak;
+  assign hold_acked = hold_state == HOLD_WAIT && take_other && iss_head.kind == ISS_HOLD_ACK
+      && iss_head.qpn == hold_qpn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_state <= HOLD_NONE;
+      hold_qpn   <= '0;
+      hold_valid <= 1'b0;
+      hold       <= '0;
+    end else begin
+      hold_valid <= hold_start || state == ST_RELEASE;
+      hold.qpn   <= hold_start ? ack_head.qpn : hold_qpn;
+      hold.set   <= hold_start;
+      if (hold_start) begin
+        hold_state <= HOLD_WAIT;
+        hold_qpn   <= ack_head.qpn;
+      end else if (hold_acked) begin
+        hold_state <= HOLD_HELD;
+      end else if (state == ST_RELEASE) begin
+        hold_state <= HOLD_NONE;
+      end
+    end
   end
 
   always_comb begin
@@ -387,7 +491,7 @@ module lyr_rtx
   logic        [CMPL_CNT_W-1:0] cmpl_count;
 
   // a walk starts only with a completion slot free for its first entry
-  assign first_read = state == ST_DECIDE && !walk_drop && walk_can_start;
+  assign first_read = state == ST_DECIDE && !walk_skip && walk_can_start;
 
   lyr_rtx_walk #(
       .CFG       (CFG),
@@ -448,7 +552,7 @@ module lyr_rtx
     link_wdata = free_head;
 
     // read the row, take an entry and write it
-    if (take_append || take_extend || take_cfg || take_ack) row_ce = 1'b1;
+    if (take_append || take_extend || take_cfg || take_ack || take_seq) row_ce = 1'b1;
     if (take_append) begin
       pool_ce                   = 1'b1;
       pool_we                   = 1'b1;
@@ -491,6 +595,36 @@ module lyr_rtx
       link_ce = 1'b1;
     end
 
+    // head entry of a rewind
+    if (state == ST_HEAD) begin
+      pool_ce   = 1'b1;
+      pool_addr = row_q.head;
+      link_ce   = 1'b1;
+      link_addr = row_q.head;
+    end
+
+    // truncate the list after the rewind point
+    if (state == ST_REWIND) begin
+      row_ce    = 1'b1;
+      row_we    = 1'b1;
+      row_addr  = row_key;
+      row_wdata = row_rewound;
+      if (rewind.chain_any) begin
+        link_ce    = 1'b1;
+        link_we    = 1'b1;
+        link_addr  = row_q.tail;
+        link_wdata = free_head;
+      end
+      if (rewind.reopen) begin
+        pool_ce             = 1'b1;
+        pool_we             = 1'b1;
+        pool_addr           = row_q.head;
+        pool_wdata.head     = head_entry.head;
+        pool_wdata.last_psn = row_q.una - 1'b1;
+        pool_wdata.done     = 1'b0;
+      end
+    end
+
     // write back the head and splice the retired chain onto the free list
     if (state == ST_FINISH) begin
       row_ce    = 1'b1;
@@ -523,6 +657,7 @@ module lyr_rtx
         end
         row_update.tail                 = alloc_ptr;
         row_update.empty                = 1'b0;
+        row_update.count                = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
         row_update.nxt                  = psn_plus;
         row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
         row_update.tail_entry.slots     = iss_head.slots;
@@ -554,19 +689,134 @@ module lyr_rtx
     if (retired_any) begin
       row_finish.head  = new_head;
       row_finish.empty = new_empty;
+      row_finish.count = row_q.count - retired_cnt;
     end
   end
+
+  // ===========================================================================
+  // Rewind
+  // ===========================================================================
+
+  assign ctx_rsp = state == ST_CTX && ctx_sent && qpc_rsp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_load   <= 1'b0;
+      head_ofs_ok <= 1'b0;
+      ctx_sent    <= 1'b0;
+    end else begin
+      head_load   <= state == ST_HEAD;
+      head_ofs_ok <= head_load;
+      if (state != ST_CTX) ctx_sent <= 1'b0;
+      else if (qpc_req_valid && qpc_req_ready) ctx_sent <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_entry <= pool_rdata;
+      head_next  <= link_rdata;
+    end
+    if (head_ofs_ok) begin
+      head_ofs       <= row_q.una - head_entry.head.first_psn;
+      head_last_plus <= head_entry.last_psn + 1'b1;
+    end
+    if (ctx_rsp) begin
+      ctx_word <= rsp_word;
+      rewind   <= rewind_next;
+    end
+  end
+
+  assign rsp_word = qpc_rsp.rdata;
+
+  always_comb begin
+    rewind_next             = '0;
+    rewind_next.keep        = head_ofs != '0;
+    rewind_next.reopen      = rewind_next.keep && head_entry.head.op == 2'(WQE_READ);
+    rewind_next.chain_any   = !rewind_next.keep || row_q.head != row_q.tail;
+    rewind_next.chain_start = rewind_next.keep ? head_next : row_q.head;
+    rewind_next.chain_count = rewind_next.keep ? row_q.count - 1'b1 : row_q.count;
+    rewind_next.discard     = CRED_W'(rsp_word.send.psn - row_q.una);
+    rewind_next.msg_ofs     = LEN_W'(head_ofs) << mtu_shift(row_q.pmtu);
+  end
+
+  always_comb begin
+    row_rewound       = row_q;
+    row_rewound.nxt   = row_q.una;
+    row_rewound.empty = 1'b1;
+    row_rewound.count = '0;
+    if (rewind.keep) begin
+      row_rewound.tail       = row_q.head;
+      row_rewound.tail_entry = head_entry.head;
+      row_rewound.empty      = 1'b0;
+      row_rewound.count      = CNT_W'(1);
+      if (!rewind.reopen) row_rewound.nxt = head_last_plus;
+    end
+  end
+
+  always_comb begin
+    ctx_rewound              = ctx_word;
+    ctx_rewound.send.psn     = row_q.una;
+    ctx_rewound.send.wqe_idx = head_entry.head.wqe_idx;
+    ctx_rewound.send.msg_ofs = rewind.msg_ofs;
+    ctx_rewound.send.sge_idx = '0;
+    ctx_rewound.send.sge_ofs = rewind.msg_ofs;
+  end
+
+  // QP context write and prefetch flush, in either order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_qpc_done   <= 1'b0;
+      apply_flush_done <= 1'b0;
+    end else if (state != ST_APPLY) begin
+      apply_qpc_done   <= 1'b0;
+      apply_flush_done <= 1'b0;
+    end else begin
+      if (qpc_req_valid && qpc_req_ready) apply_qpc_done <= 1'b1;
+      if (flush_valid && flush_ready) apply_flush_done <= 1'b1;
+    end
+  end
+
+  assign apply_done = (apply_qpc_done || (qpc_req_valid && qpc_req_ready))
+      && (apply_flush_done || (flush_valid && flush_ready));
+
+  always_comb begin
+    qpc_req_valid = 1'b0;
+    qpc_req       = '0;
+    qpc_req.qpn   = row_key;
+    if (state == ST_CTX && !ctx_sent) begin
+      qpc_req_valid = 1'b1;
+      qpc_req.op    = QPC_READ;
+    end
+    if (state == ST_APPLY && !apply_qpc_done) begin
+      qpc_req_valid = 1'b1;
+      qpc_req.op    = QPC_WRITE;
+      qpc_req.wdata = ctx_rewound;
+    end
+  end
+
+  assign flush_valid = state == ST_APPLY && !apply_flush_done;
+  assign flush.qpn = row_key;
+  assign flush.idx = head_entry.head.wqe_idx;
 
   // ===========================================================================
   // Engine sequencing
   // ===========================================================================
 
-  assign walk_drop  = !known_q || row_q.state != QPS_RTS || row_q.empty || !window_hit;
+  assign state_drop = !known_q || row_q.state != QPS_RTS;
+  assign walk_drop = state_drop || row_q.empty || !window_hit;
   assign window_hit = rel_psn < rel_span;
 
-  assign iss_pop    = take_other || (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND));
-  assign cfg_pop    = state == ST_WRITE && job == JOB_CONFIG;
-  assign ack_pop    = take_nak || (state == ST_DECIDE && walk_drop) || state == ST_FINISH;
+  // a NAK at p acknowledges the PSNs before p, so its walk runs to p - 1
+  assign decide_nak = state == ST_DECIDE && job == JOB_NAK;
+  assign nak_drop = state_drop || row_q.empty || rel_psn_plus >= rel_span;
+  assign nak_skip = rel_psn_plus == '0;
+  assign walk_skip = (job == JOB_NAK) ? nak_drop || nak_skip : walk_drop;
+
+  assign iss_pop = take_other || (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND));
+  assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG;
+  assign ack_pop    = take_nak || state == ST_RELEASE
+      || (job == JOB_ACK && (state == ST_DECIDE && walk_drop || state == ST_FINISH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,18 +826,25 @@ module lyr_rtx
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (take_ack) state <= ST_CHECK;
+          if (take_ack || take_seq) state <= ST_CHECK;
           else if (take_append || take_extend || take_cfg) state <= ST_WRITE;
         end
-        ST_WRITE:  state <= ST_IDLE;
-        ST_CHECK:  state <= ST_DECIDE;
+        ST_WRITE:   state <= ST_IDLE;
+        ST_CHECK:   state <= ST_DECIDE;
         ST_DECIDE: begin
-          if (walk_drop) state <= ST_IDLE;
+          if (decide_nak && nak_drop) state <= ST_RELEASE;
+          else if (decide_nak && nak_skip) state <= ST_HEAD;
+          else if (job == JOB_ACK && walk_drop) state <= ST_IDLE;
           else if (first_read) state <= ST_WALK;
         end
-        ST_WALK:   if (stop) state <= ST_FINISH;
-        ST_FINISH: state <= ST_IDLE;
-        default:   state <= ST_IDLE;
+        ST_WALK:    if (stop) state <= ST_FINISH;
+        ST_FINISH:  state <= (job == JOB_NAK) ? ST_HEAD : ST_IDLE;
+        ST_HEAD:    state <= ST_CTX;
+        ST_CTX:     if (ctx_rsp) state <= ST_REWIND;
+        ST_REWIND:  state <= ST_APPLY;
+        ST_APPLY:   if (apply_done) state <= ST_RELEASE;
+        ST_RELEASE: state <= ST_IDLE;
+        default:    state <= ST_IDLE;
       endcase
       if (pick) begin
         job     <= pick_job;
@@ -601,12 +858,14 @@ module lyr_rtx
     if (!rst_n) begin
       known_q      <= 1'b0;
       psn_plus     <= '0;
+      walk_psn     <= '0;
       alloc_ptr    <= '0;
       alloc_popped <= 1'b0;
     end else if (pick) begin
-      known_q      <= known[pick_qpn];
-      psn_plus     <= (take_iss ? iss_head.last_psn : ack_head.psn) + 1'b1;
-      alloc_ptr    <= alloc_next;
+      known_q <= known[pick_qpn];
+      psn_plus <= take_seq ? ack_head.psn : (take_iss ? iss_head.last_psn : ack_head.psn) + 1'b1;
+      walk_psn <= take_seq ? ack_head.psn - 1'b1 : ack_head.psn;
+      alloc_ptr <= alloc_next;
       alloc_popped <= take_append && free_len != '0;
     end
   end
@@ -621,9 +880,10 @@ module lyr_rtx
 
   // row and window, acknowledgements only
   always_ff @(posedge clk) begin
+    if (state == ST_FINISH) row_q <= row_finish;
     if (state == ST_CHECK) begin
       row_q         <= row_rdata;
-      rel_psn       <= ack_head.psn - row_rdata.una;
+      rel_psn       <= walk_psn - row_rdata.una;
       rel_psn_plus  <= psn_plus - row_rdata.una;
       rel_span      <= row_rdata.nxt - row_rdata.una;
       una_minus_one <= row_rdata.una - 1'b1;
@@ -645,6 +905,10 @@ module lyr_rtx
       if (state == ST_FINISH && retired_any) begin
         free_head <= row_q.head;
         free_len  <= free_len + retired_cnt;
+      end
+      if (state == ST_REWIND && rewind.chain_any) begin
+        free_head <= rewind.chain_start;
+        free_len  <= free_len + rewind.chain_count;
       end
     end
   end
@@ -687,8 +951,9 @@ module lyr_rtx
       credit_ret_valid <= 1'b0;
       credit_ret       <= '0;
     end else begin
-      credit_ret_valid <= state == ST_FINISH && rel_una != '0;
-      credit_ret       <= CRED_W'(rel_una);
+      credit_ret_valid <= state == ST_FINISH && rel_una != '0
+          || state == ST_REWIND && rewind.discard != '0;
+      credit_ret <= (state == ST_REWIND) ? rewind.discard : CRED_W'(rel_una);
     end
   end
 
@@ -704,32 +969,58 @@ module lyr_rtx
       cnt_rd_err   <= '0;
       cnt_hold_ack <= '0;
     end else begin
-      if (state == ST_DECIDE && walk_drop || bad_rsp) cnt_drop <= cnt_drop + 1'b1;
-      if (take_nak) cnt_nak <= cnt_nak + 1'b1;
-      if (implied) cnt_implied <= cnt_implied + 1'b1;
+      if (state == ST_DECIDE && job == JOB_ACK && walk_drop || bad_rsp) cnt_drop <= cnt_drop + 1'b1;
+      if (decide_nak && nak_drop) cnt_drop <= cnt_drop + 1'b1;
+      if (take_nak || decide_nak && !nak_drop) cnt_nak <= cnt_nak + 1'b1;
+      if (implied && job == JOB_ACK) cnt_implied <= cnt_implied + 1'b1;
       if (rd_err_valid && rd_err_ready) cnt_rd_err <= cnt_rd_err + 1'b1;
       if (take_other) cnt_hold_ack <= cnt_hold_ack + 1'b1;
     end
   end
 
   // ===========================================================================
-  // Recovery ports, idle in this step
+  // Statistics
   // ===========================================================================
 
-  assign hold_valid    = 1'b0;
-  assign hold          = '0;
-  assign block_valid   = 1'b0;
-  assign block_qpn     = '0;
-  assign block_set     = 1'b0;
-  assign qpc_req_valid = 1'b0;
-  assign qpc_req       = '0;
+  logic [2:0] nak_kind;
+  logic [4:0] nak_code;
+
+  assign nak_kind = ack_head.syndrome[7:5];
+  assign nak_code = ack_head.syndrome[4:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_ev <= '0;
+    end else begin
+      stat_ev <= '0;
+      stat_ev.nak_seq <= decide_nak && !nak_drop;
+      stat_ev.nak_rnr <= take_nak && nak_kind == 3'b001;
+      stat_ev.nak_invalid_req   <= take_nak && nak_kind == 3'b011 && (nak_code == 5'd1 || nak_code == 5'd4);
+      stat_ev.nak_remote_access <= take_nak && nak_kind == 3'b011 && nak_code == 5'd2;
+      stat_ev.nak_remote_op <= take_nak && nak_kind == 3'b011 && nak_code == 5'd3;
+      stat_ev.drop_state        <= state == ST_DECIDE && (job == JOB_ACK && walk_drop
+          || job == JOB_NAK && nak_drop) && state_drop;
+      stat_ev.drop_window       <= state == ST_DECIDE && (job == JOB_ACK && walk_drop
+          || job == JOB_NAK && nak_drop) && !state_drop || bad_rsp;
+      stat_ev.retx <= (state == ST_REWIND) ? rewind.discard : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Recovery ports not used yet
+  // ===========================================================================
+
+  assign block_valid = 1'b0;
+  assign block_qpn   = '0;
+  assign block_set   = 1'b0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rd_err, qpc_req_ready, qpc_rsp_valid, qpc_rsp, cmpl_in_ready,
-      ack_head.bth_opcode, retire_entry.slots, retire_entry.first_psn};
+  assign unused_inputs = ^{glb_cfg, rd_err, cmpl_in_ready, ack_head.bth_opcode,
+      retire_entry.slots, retire_entry.first_psn, ctx_word.send, qpc_rsp.qpn, head_entry.done};
 
   assign active = state != ST_IDLE || iss_head_valid || ack_head_valid || cfg_head_valid
-      || cmpl_valid || credit_ret_valid || walk_busy;
+      || cmpl_valid || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0
+      || hold_state != HOLD_NONE;
 
   // ===========================================================================
   // Assertions
@@ -778,6 +1069,48 @@ module lyr_rtx
   a_cmpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid && !cmpl_ready |=> cmpl_valid)
   else $error("lyr_rtx: completion withdrawn");
+
+  a_ctx_after_head :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp |-> !head_load && !head_ofs_ok)
+  else $error("lyr_rtx: QP context returned before the head entry was ready");
+
+  a_rewind_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_APPLY |-> hold_state == HOLD_HELD && hold_qpn == row_key)
+  else $error("lyr_rtx: rewind of QP %0d without its hold", row_key);
+
+  a_rewind_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_REWIND |-> rewind.discard <= CRED_W'(CFG.psn_credits))
+  else $error("lyr_rtx: rewind discards %0d PSNs", rewind.discard);
+
+  a_rewind_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_REWIND |-> row_q.count != '0 && !row_q.empty)
+  else $error("lyr_rtx: rewind of an empty list");
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> state == ST_CTX && ctx_sent)
+  else $error("lyr_rtx: QP context response with no read outstanding");
+
+  a_qpc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qpc_req_valid && !qpc_req_ready |=> qpc_req_valid && $stable(
+      qpc_req
+  ))
+  else $error("lyr_rtx: QP context request changed while waiting");
+
+  a_flush_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid && !flush_ready |=> flush_valid && $stable(
+      flush
+  ))
+  else $error("lyr_rtx: flush request changed while waiting");
+
+  a_hold_ack_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_other && iss_head.kind == ISS_HOLD_ACK |-> hold_state == HOLD_WAIT && iss_head.qpn == hold_qpn)
+  else $error("lyr_rtx: hold acknowledgement for QP %0d not asked for", iss_head.qpn);
 
   a_iss_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) iss_valid && !iss_ready |=> iss_valid)

@@ -12,7 +12,8 @@ module lyr_wqe_prefetch
     parameter type      work_upd_t  = lyr_pkg::work_upd_t,
     parameter type      head_req_t  = lyr_pkg::head_req_t,
     parameter type      wqe_beat_t  = lyr_pkg::wqe_beat_t,
-    parameter type      release_t   = lyr_pkg::release_t
+    parameter type      release_t   = lyr_pkg::release_t,
+    parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -54,7 +55,12 @@ module lyr_wqe_prefetch
     input  logic                  wqe_ready,
     input  logic                  release_valid,
     input  release_t              rel,
-    output logic                  release_ready
+    output logic                  release_ready,
+
+    // retransmit unit, slot flush and refetch
+    input  logic                  flush_valid,
+    input  wqe_flush_t            flush,
+    output logic                  flush_ready
 );
 
   localparam int SLOTS = CFG.wqe_slots;
@@ -69,7 +75,7 @@ module lyr_wqe_prefetch
   localparam int FID_W = 2;
   localparam int RING_W = 128;
   localparam int BASE_W = 56;
-  localparam int SOURCES = 5;
+  localparam int SOURCES = 6;
 
   // slots are placed by ring index modulo the cap
   if (POS != (1 << POS_W)) begin : g_cap_check
@@ -86,13 +92,14 @@ module lyr_wqe_prefetch
     OP_REL   = 3'd1,
     OP_CFG   = 3'd2,
     OP_DB    = 3'd3,
-    OP_FETCH = 3'd4
+    OP_FETCH = 3'd4,
+    OP_FLUSH = 3'd5
   } op_e;
 
   typedef struct packed {
     op_e               kind;
     logic [QPN_W-1:0]  qpn;
-    logic [WIDX_W-1:0] idx;       // doorbell PI or ring start index
+    logic [WIDX_W-1:0] idx;       // doorbell PI, ring start index or flush index
     logic [BASE_W-1:0] base;
     logic [3:0]        log_size;
     logic [FID_W-1:0]  fid;
@@ -163,6 +170,31 @@ module lyr_wqe_prefetch
 
   always_ff @(posedge clk) begin
     if (ring_cfg_valid && !in_cfg_valid && !ring_cfg_ready) in_cfg <= ring_cfg;
+  end
+
+  // a flush is held and acknowledged the same way, so the hold on the QP outlasts it
+  logic       in_flush_valid;
+  wqe_flush_t in_flush;
+  logic       in_flush_taken;
+  logic       flush_done;
+  logic       flush_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flush_valid <= 1'b0;
+      flush_busy     <= 1'b0;
+      flush_ready    <= 1'b0;
+    end else begin
+      flush_ready <= flush_done;
+      if (flush_ready) in_flush_valid <= 1'b0;
+      else if (flush_valid && run) in_flush_valid <= 1'b1;
+      if (flush_ready) flush_busy <= 1'b0;
+      else if (in_flush_taken) flush_busy <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_valid && !in_flush_valid && !flush_ready) in_flush <= flush;
   end
 
   lyr_skid #(
@@ -313,14 +345,17 @@ module lyr_wqe_prefetch
   assign src_valid[OP_CFG]   = in_cfg_valid & ~cfg_busy;
   assign src_valid[OP_DB]    = in_db_valid;
   assign src_valid[OP_FETCH] = in_fetch_valid & id_any;
+  assign src_valid[OP_FLUSH] = in_flush_valid & ~flush_busy;
 
-  assign src_ram = SOURCES'(1 << OP_CFG) | SOURCES'(1 << OP_DB) | SOURCES'(1 << OP_FETCH);
+  assign src_ram = SOURCES'(1 << OP_CFG) | SOURCES'(1 << OP_DB) | SOURCES'(1 << OP_FETCH)
+      | SOURCES'(1 << OP_FLUSH);
 
   assign src_qpn[OP_DONE]  = fetch_qpn[done_fid];
   assign src_qpn[OP_REL]   = in_rel.qpn;
   assign src_qpn[OP_CFG]   = in_cfg.qpn;
   assign src_qpn[OP_DB]    = in_db.qpn;
   assign src_qpn[OP_FETCH] = in_fetch.qpn;
+  assign src_qpn[OP_FLUSH] = in_flush.qpn;
 
   // An operation waits while an earlier one of its QP is in stage 1 or 2, so its view and its ring
   // entry already hold that operation's commit. Ring reads are issued here and writes in stage 3, so a
@@ -358,6 +393,7 @@ module lyr_wqe_prefetch
   assign in_cfg_taken   = grant[OP_CFG];
   assign in_db_ready    = grant[OP_DB];
   assign in_fetch_ready = grant[OP_FETCH];
+  assign in_flush_taken = grant[OP_FLUSH];
 
   always_comb begin
     s0_op      = '0;
@@ -365,11 +401,35 @@ module lyr_wqe_prefetch
     for (int k = 0; k < SOURCES; k++) begin
       if (grant[k]) s0_op.qpn = src_qpn[k];
     end
-    s0_op.idx      = (pick == OP_CFG) ? in_cfg.start_idx : in_db.pi;
+    unique case (pick)
+      OP_CFG:   s0_op.idx = in_cfg.start_idx;
+      OP_FLUSH: s0_op.idx = in_flush.idx;
+      default:  s0_op.idx = in_db.pi;
+    endcase
     s0_op.base     = in_cfg.base;
     s0_op.log_size = in_cfg.log_size;
     s0_op.fid      = (pick == OP_DONE) ? done_fid : id_pick;
   end
+
+  // A flush runs as a ring configuration that keeps the QP's base, size and
+  // producer index, so the drop of slots and in-flight fetches is shared.
+  typedef struct packed {
+    logic [RING_W-BASE_W-4-2*WIDX_W-1:0] rsvd;
+    logic [WIDX_W-1:0]                   fi;
+    logic [WIDX_W-1:0]                   pi;
+    logic [3:0]                          log_size;
+    logic [BASE_W-1:0]                   base;
+  } ring_entry_t;
+
+  ring_entry_t       s2_entry;
+  logic              s2_flush;
+  logic              s2_drop;
+  logic [BASE_W-1:0] s2_base;
+  logic [3:0]        s2_log_size;
+  logic              s3_flush;
+  logic              s3_refetch;
+  logic [WIDX_W-1:0] s3_keep_pi;
+  ring_entry_t       flush_ring;
 
   // ===========================================================================
   // Ring table
@@ -381,10 +441,10 @@ module lyr_wqe_prefetch
   logic [RING_W-1:0] ram_wdata;
   logic [RING_W-1:0] ram_rdata;
 
-  assign ram_ce    = s3_ram_write | grant[OP_DB] | grant[OP_FETCH];
+  assign ram_ce    = s3_ram_write | grant[OP_DB] | grant[OP_FETCH] | grant[OP_FLUSH];
   assign ram_we    = s3_ram_write;
   assign ram_addr  = s3_ram_write ? s3_qpn : s0_op.qpn;
-  assign ram_wdata = s3_ring;
+  assign ram_wdata = s3_flush ? flush_ring : s3_ring;
 
   lyr_ram_1p #(
       .DEPTH(CFG.num_qp),
@@ -417,8 +477,40 @@ module lyr_wqe_prefetch
   always_ff @(posedge clk) begin
     if (pick_any) s1_op <= s0_op;
     if (s1_valid) s2_op <= s1_op;
-    if (s1_valid && (s1_op.kind == OP_DB || s1_op.kind == OP_FETCH)) s2_ring <= ram_rdata;
+    if (s1_valid && (s1_op.kind == OP_DB || s1_op.kind == OP_FETCH || s1_op.kind == OP_FLUSH)) begin
+      s2_ring <= ram_rdata;
+    end
   end
+
+  // ===========================================================================
+  // Flush
+  // ===========================================================================
+
+  assign s2_entry    = s2_ring;
+  assign s2_flush    = s2_op.kind == OP_FLUSH;
+  assign s2_drop     = s2_op.kind == OP_CFG || s2_flush;
+  assign s2_base     = s2_flush ? s2_entry.base : s2_op.base;
+  assign s2_log_size = s2_flush ? s2_entry.log_size : s2_op.log_size;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s3_flush <= 1'b0;
+    else s3_flush <= s2_valid && s2_flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_refetch <= s2_entry.pi != s2_op.idx;
+      s3_keep_pi <= s2_entry.pi;
+    end
+  end
+
+  always_comb begin
+    flush_ring    = s3_ring;
+    flush_ring.pi = s3_keep_pi;
+  end
+
+  logic unused_flush;
+  assign unused_flush = ^s2_entry.rsvd;
 
   logic                   view_head_found;
   logic [SL_W-1:0]        view_head_slot;
@@ -443,11 +535,11 @@ module lyr_wqe_prefetch
       .s2_valid           (s2_valid),
       .s2_fetch           (s2_op.kind == OP_FETCH),
       .s2_db              (s2_op.kind == OP_DB),
-      .s2_cfg             (s2_op.kind == OP_CFG),
+      .s2_cfg             (s2_drop),
       .s2_rel             (s2_op.kind == OP_REL),
       .s2_idx             (s2_op.idx),
-      .s2_base            (s2_op.base),
-      .s2_log_size        (s2_op.log_size),
+      .s2_base            (s2_base),
+      .s2_log_size        (s2_log_size),
       .s2_ring            (s2_ring),
       .view_head_found    (view_head_found),
       .view_head_slot     (view_head_slot),
@@ -501,6 +593,7 @@ module lyr_wqe_prefetch
   logic is_cfg;
   logic is_rel;
   logic is_done;
+  logic is_drop;
   logic done_stale;
   logic query_cap;
   logic query_free;
@@ -511,6 +604,8 @@ module lyr_wqe_prefetch
   assign cfg_done   = is_cfg;
   assign is_rel     = s3_valid & (s3_kind == OP_REL);
   assign is_done    = s3_valid & (s3_kind == OP_DONE);
+  assign is_drop    = is_cfg | s3_flush;
+  assign flush_done = s3_flush;
   assign done_stale = fetch_stale[s3_fid];
 
   // fetch request
@@ -554,7 +649,7 @@ module lyr_wqe_prefetch
   logic             free_wake_ready;
 
   assign commit_need = (is_db & s3_db_need) | (is_fetch & (s3_n != '0) & s3_more)
-      | (is_rel & query_cap) | (is_done & ~done_stale & query_free);
+      | (is_rel & query_cap) | (is_done & ~done_stale & query_free) | (s3_flush & s3_refetch);
 
   assign reserve_wake_ready = ~commit_need;
   assign free_wake_ready    = ~commit_need & ~reserve_wake_valid;
@@ -577,7 +672,7 @@ module lyr_wqe_prefetch
       work_upd_valid <= 1'b0;
       work_upd       <= '0;
     end else begin
-      work_upd_valid      <= is_cfg | is_rel | (is_done & ~done_stale & s3_announce);
+      work_upd_valid      <= is_drop | is_rel | (is_done & ~done_stale & s3_announce);
       work_upd            <= '0;
       work_upd.qpn        <= s3_qpn;
       work_upd.has_work   <= (is_rel & s3_has_work) | is_done;
@@ -602,7 +697,7 @@ module lyr_wqe_prefetch
       if (is_fetch && s3_n == '0) fetch_busy[s3_fid] <= 1'b0;
       if (is_done) fetch_busy[s3_fid] <= 1'b0;
       for (int k = 0; k < FETCH_IDS; k++) begin
-        if (is_cfg && fetch_busy[k] && fetch_qpn[k] == s3_qpn) fetch_stale[k] <= 1'b1;
+        if (is_drop && fetch_busy[k] && fetch_qpn[k] == s3_qpn) fetch_stale[k] <= 1'b1;
       end
     end
   end
@@ -684,11 +779,11 @@ module lyr_wqe_prefetch
       .starve_en          (is_fetch & s3_starve),
       .starve_slot        (s3_head_slot),
       .starve_need        (s3_need),
-      .pos_en             (is_rel | is_cfg),
+      .pos_en             (is_rel | is_drop),
       .pos_qpn            (s3_qpn),
       .pos_free           (s3_pos_free),
       .pos_freed          (s3_pos_freed),
-      .pos_stale_rest     (is_cfg),
+      .pos_stale_rest     (is_drop),
       .pos_head_en        (is_rel & s3_head_en),
       .pos_head           (s3_head_pos),
       .pos_head_announce  (s3_has_work),
@@ -731,9 +826,9 @@ module lyr_wqe_prefetch
       .query_free(query_free),
       .upd_qpn   (s3_qpn),
       .set_cap   (is_fetch & s3_wait_cap),
-      .clr_cap   (is_cfg | (is_rel & query_cap)),
+      .clr_cap   (is_drop | (is_rel & query_cap)),
       .set_free  (is_fetch & s3_wait_free),
-      .clr_free  (is_cfg | (is_done & ~done_stale & query_free)),
+      .clr_free  (is_drop | (is_done & ~done_stale & query_free)),
       .free_count(free_count),
       .wake_valid(free_wake_valid),
       .wake_qpn  (free_wake_qpn),
@@ -795,7 +890,7 @@ module lyr_wqe_prefetch
     else commit_q <= s3_valid;
   end
 
-  assign active = in_db_valid | in_cfg_valid | in_fetch_valid | in_rel_valid | in_head_valid
+  assign active = in_db_valid | in_cfg_valid | in_flush_valid | in_fetch_valid | in_rel_valid | in_head_valid
       | in_r_valid | s1_valid | s2_valid | s3_valid | commit_q | done_valid | (|fetch_busy)
       | ar_valid | work_upd_valid | fetch_need_valid | stream_active | slots_active | wait_active;
 
@@ -844,9 +939,29 @@ module lyr_wqe_prefetch
   a_cfg_held :
   assert property (@(posedge clk) disable iff (!rst_n) in_cfg_valid |-> ring_cfg_valid)
   else $error("lyr_wqe_prefetch: ring_cfg withdrawn before it was taken");
+  a_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flush_valid |-> flush_valid)
+  else $error("lyr_wqe_prefetch: flush withdrawn before it was taken");
+  logic [WIDX_W-1:0] flush_back;
+  logic [WIDX_W-1:0] flush_ahead;
+  assign flush_back  = s2_entry.pi - s2_op.idx;
+  assign flush_ahead = s2_entry.pi - s2_entry.fi;
+
+  a_flush_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_flush |-> flush_back >= flush_ahead
+      && 17'(flush_back) <= (17'(1) << s2_entry.log_size))
+  else
+    $error(
+        "lyr_wqe_prefetch: flush index %h not between the ring start and the fetch index %h (PI %h)",
+        s2_op.idx,
+        s2_entry.fi,
+        s2_entry.pi
+    );
   a_no_accept_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run |-> !db_ready && !ring_cfg_ready && !fetch_req_ready && !release_ready && !r_ready)
+      !run |-> !db_ready && !ring_cfg_ready && !flush_ready && !fetch_req_ready && !release_ready
+          && !r_ready)
   else $error("lyr_wqe_prefetch: transfer accepted in reset");
 `endif
 

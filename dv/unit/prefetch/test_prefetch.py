@@ -168,6 +168,8 @@ class Harness:
         self.work_updates = []
         self.cfg_pending = {}
         self.fetch_need_count = 0
+        self.flush_request = None
+        self.flushes_done = 0
 
         # segmenter model
         self.head_queue = deque()
@@ -277,6 +279,11 @@ class Harness:
         if ready_release:
             dut.rel.value = self.releases[0][1]
 
+        dut.flush_valid.value = int(self.flush_request is not None)
+        if self.flush_request is not None:
+            qpn, index, _ = self.flush_request
+            dut.flush.value = (qpn << 16) | index
+
         dut.ar_ready.value = int(rng.random() < self.ar_ready_rate)
         self.drive_r()
 
@@ -316,6 +323,9 @@ class Harness:
                 self.grant_order.append(qpn)
         if dut.fetch_req_valid.value and dut.fetch_req_ready.value:
             self.fetch_current = None
+
+        if dut.flush_valid.value and dut.flush_ready.value:
+            self.flush_applied()
 
         if dut.fetch_need_valid.value:
             qpn = int(dut.fetch_need_qpn.value)
@@ -396,6 +406,27 @@ class Harness:
             delay = self.rng.randint(*self.release_delay)
             self.releases.append((self.cycle + delay, qpn))
 
+    def flush(self, qpn, index, wqes):
+        """Ask for a flush of the QP's slots and a refetch from index; wqes are all posted in order."""
+        self.flush_request = (qpn, index, wqes)
+        self.cfg_pending[qpn] = self.cfg_pending.get(qpn, 0) + 1
+
+    def flush_applied(self):
+        qpn, index, wqes = self.flush_request
+        self.flush_request = None
+        self.flushes_done += 1
+        ring = self.rings[qpn]
+        self.stale_slots += sum(len(b["slots"]) for b in self.bursts if b["ring"] is ring)
+        for burst in self.bursts:
+            if burst["ring"] is ring:
+                burst["stale"] = True
+        start = next(k for k, wqe in enumerate(wqes) if wqe.index == index)
+        ring.posted = deque(wqes[start:])
+        ring.fetch_index = index
+        ring.release_index = index
+        ring.delivered.clear()
+        self.has_work.discard(qpn)
+
     def release(self, qpn):
         ring = self.rings[qpn]
         head = ring.posted.popleft()
@@ -457,9 +488,11 @@ class Harness:
 
     def r_beat(self, burst):
         burst["sent"] += 1
-        if burst["sent"] % 2 == 0:
+        if burst["sent"] % 2 == 0 and not burst.get("stale"):
             burst["ring"].delivered.add(burst["slots"][burst["sent"] // 2 - 1])
         if burst["sent"] == burst["beats"]:
+            if burst.get("stale"):
+                self.stale_slots -= len(burst["slots"])
             self.bursts.remove(burst)
             self.completed.append(burst["order"])
 
@@ -523,8 +556,10 @@ async def start(dut, seed, **settings):
         "r_valid",
         "ar_ready",
         "wqe_ready",
+        "flush_valid",
     ):
         getattr(dut, name).value = 0
+    dut.flush.value = 0
     dut.db.value = 0
     dut.ring_cfg.value = 0
     dut.fetch_req.value = 0
@@ -879,4 +914,50 @@ async def test_reset_mid_traffic(dut):
     for qpn in (1, 2, 3):
         h.post(qpn, [h.rng.randint(1, 4) for _ in range(6)])
     await h.drain()
+    await h.check_idle()
+
+
+@cocotb.test()
+async def test_flush_refetch(dut):
+    """A rewind drops the QP's slots and fetches in flight and refetches from an earlier WQE."""
+    h = await start(dut, 1212, latency=(5, 40), check_reserve=False)
+    ring = h.add_ring(700, 6, 0xFFF0)
+    other = h.add_ring(701, 5, 0x40)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.post(700, [1, 2, 1, 3, 1, 2, 4, 1])
+    h.post(701, [2, 1, 1])
+    wqes = list(ring.posted)
+
+    # two WQEs go out, then the QP is held with its later WQEs buffered
+    await h.run_until(lambda: ring.streams >= 2, 4000, "first WQEs")
+    h.blocked.add(700)
+    await h.run_until(lambda: 700 not in h.busy and not any(b["ring"] is ring for b in h.bursts)
+                      and ring.fetch_index == ring.pi, 4000, "buffered WQEs")
+    held = sum(r.held() for r in h.rings.values())
+    check(held >= ring.held() > 0, "nothing buffered for the flush to drop")
+
+    # go back to the second WQE, already released once
+    h.flush(700, wqes[1].index, wqes)
+    await h.run_until(lambda: h.flush_request is None, 200, "flush")
+    fetches = len(h.ar_log)
+    await h.run_until(lambda: len(h.ar_log) > fetches, 400, "refetch")
+    check(h.ar_log[fetches][2] == ring.addr + (wqes[1].index % ring.size) * SLOT_BYTES,
+          "refetch does not start at the rewound WQE")
+    h.blocked.discard(700)
+    await h.drain()
+    check(ring.streams == 2 + len(wqes) - 1, f"QP 700 streamed {ring.streams} WQEs")
+    check(other.streams == 3, "other QP disturbed")
+
+    # a flush with fetches in flight, to the oldest WQE still posted there
+    h.post(700, [2, 1, 3, 1, 1])
+    wqes = list(ring.posted)
+    h.blocked.add(700)
+    await h.run_until(lambda: any(b["ring"] is ring for b in h.bursts) and 700 not in h.busy, 2000,
+                      "fetch in flight")
+    h.flush(700, wqes[0].index, wqes)
+    await h.run_until(lambda: h.flush_request is None, 200, "flush in flight")
+    h.blocked.discard(700)
+    await h.drain()
+    check(h.stale_slots == 0, "stale slots left")
+    check(h.flushes_done == 2, "flushes")
     await h.check_idle()

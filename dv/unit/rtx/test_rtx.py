@@ -12,6 +12,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 TOPLEVEL = "lyr_rtx"
 SOURCES = [
     "rtl/lyr_pkg.sv",
+    "rtl/lyr_regs_pkg.sv",
     "rtl/lyr_fifo.sv",
     "rtl/lyr_ram_1p.sv",
     "rtl/lyr_rtx_walk.sv",
@@ -43,6 +44,37 @@ ISSUE = [("kind", 2), ("qpn", 10), ("wqe_idx", 16), ("slots", 3), ("wqe_op", 2),
 ACK = [("is_rd_rsp", 1), ("qpn", 10), ("psn", 24), ("syndrome", 8), ("bth_opcode", 8)]
 RD_ERR = [("qpn", 10), ("wqe_idx", 16)]
 CMPL = [("qpn", 10), ("cqn", 5), ("wqe_idx", 16), ("opcode", 8), ("status", 8), ("syndrome", 8)]
+HOLD = [("qpn", 10), ("set", 1)]
+FLUSH = [("qpn", 10), ("idx", 16)]
+QPC_REQ = [("op", 2), ("qpn", 10), ("wdata", 512)]
+QPC_RSP = [("qpn", 10), ("rdata", 512)]
+STAT_EV = [("nak_seq", 1), ("nak_rnr", 1), ("nak_remote_access", 1), ("nak_invalid_req", 1),
+           ("nak_remote_op", 1), ("drop_window", 1), ("drop_state", 1), ("timeout", 1),
+           ("rnr_wait", 1), ("retx", 13), ("err_valid", 1), ("err_qpn", 10), ("err_cause", 8),
+           ("err_psn", 24)]
+
+QPC_READ = 0
+QPC_WRITE = 1
+SYN_NAK_SEQ = 0x60
+SYN_NAK_INVALID = 0x61
+
+# send state at the top of the QP context word
+SEND_PSN = (488, 24)
+SEND_WQE = (472, 16)
+SEND_MSG_OFS = (440, 32)
+SEND_SGE_IDX = (436, 4)
+SEND_SGE_OFS = (404, 32)
+
+
+def field_get(word, place):
+    low, width = place
+    return (word >> low) & ((1 << width) - 1)
+
+
+def field_set(word, place, value):
+    low, width = place
+    mask = ((1 << width) - 1) << low
+    return (word & ~mask) | ((value << low) & mask)
 
 
 def pack(layout, **fields):
@@ -180,6 +212,43 @@ class TrackingModel:
             break
         self.credits += psn_diff(qp.una, start)
 
+    def nak(self, qpn, psn, live_psn, pmtu):
+        """Sequence error NAK: acknowledge before p, then go back to the oldest unacknowledged PSN.
+
+        Returns None for a dropped NAK, else the rewind as (psn, wqe_idx, msg_ofs, discarded).
+        """
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS or not qp.messages:
+            self.drops += 1
+            return None
+        if psn_diff(psn, qp.una) >= psn_diff(qp.nxt, qp.una):
+            self.drops += 1
+            return None
+        self.naks += 1
+        if psn != qp.una:
+            implied = self.implied
+            self.ack(qpn, psn_add(psn, -1))
+            self.implied = implied
+        rewind = qp.una
+        head = qp.messages[0]
+        offset = psn_diff(rewind, head.first)
+        self.in_use -= len(qp.messages)
+        if offset:
+            qp.messages = deque([head])
+            self.in_use += 1
+            if head.op == WQE_READ:
+                head.last = psn_add(rewind, -1)
+                head.done = 0
+                qp.nxt = rewind
+            else:
+                qp.nxt = psn_add(head.last, 1)
+        else:
+            qp.messages = deque()
+            qp.nxt = rewind
+        discarded = psn_diff(live_psn, rewind)
+        self.credits += discarded
+        return rewind, head.wqe_idx, offset << (7 + pmtu), discarded
+
     def retire(self, qp):
         message = qp.messages.popleft()
         self.in_use -= 1
@@ -233,6 +302,7 @@ class Bench:
         self.model = TrackingModel()
         self.cfg = Channel(dut, "rtx_cfg_valid", "rtx_cfg", "rtx_cfg_ready", RTX_CFG)
         self.iss = Channel(dut, "iss_valid", "iss", "iss_ready", ISSUE)
+        self.iss.hold_acks = 0
         self.ack = Channel(dut, "ack_valid", "ack", "ack_ready", ACK)
         self.rd_err = Channel(dut, "rd_err_valid", "rd_err", "rd_err_ready", RD_ERR)
         self.channels = [self.cfg, self.iss, self.ack, self.rd_err]
@@ -247,6 +317,20 @@ class Bench:
         self.on_issue = None
         self.on_cycle = None
         self.walk_waits = 0
+        self.contexts = {}          # QP context words of the QP context store model
+        self.qpc_reads = deque()    # [cycles left, qpn]
+        self.qpc_writes = []
+        self.flushes = []
+        self.holds = []             # (qpn, set) in order
+        self.held = set()
+        self.hold_delay = (0, 12)
+        self.hold_pending = []      # [cycles left, qpn]
+        self.flush_wait = 0
+        self.stats = {name: 0 for name, _ in STAT_EV}
+        self.pmtu = {}
+        self.rewinds = []
+        self.naks_waiting = deque()
+        self.expected_rewind = None
 
     async def start(self):
         dut = self.dut
@@ -258,6 +342,7 @@ class Bench:
         dut.qpc_req_ready.value = 0
         dut.qpc_rsp_valid.value = 0
         dut.qpc_rsp.value = 0
+        dut.flush_ready.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -278,12 +363,38 @@ class Bench:
         self.pending = None
         for channel in self.channels:
             channel.current = None
+        self.qpc_reads.clear()
+        self.hold_pending = []
+        self.held.clear()
         self.drive()
 
     def drive(self):
+        dut = self.dut
         for channel in self.channels:
             channel.drive()
-        self.dut.cmpl_ready.value = int(self.rng.random() < self.cmpl_ready_rate)
+        dut.cmpl_ready.value = int(self.rng.random() < self.cmpl_ready_rate)
+
+        # QP context store: reads answer in three to six cycles, in order
+        dut.qpc_req_ready.value = int(self.rng.random() < 0.6)
+        dut.qpc_rsp_valid.value = 0
+        if self.qpc_reads:
+            for read in self.qpc_reads:
+                read[0] -= 1
+            if self.qpc_reads[0][0] <= 0:
+                qpn = self.qpc_reads.popleft()[1]
+                dut.qpc_rsp_valid.value = 1
+                dut.qpc_rsp.value = pack(QPC_RSP, qpn=qpn, rdata=self.contexts.get(qpn, 0))
+
+        # prefetch flush, taken after a few cycles
+        self.flush_wait = max(0, self.flush_wait - 1)
+        dut.flush_ready.value = int(self.flush_wait == 0 and self.rng.random() < 0.5)
+
+        # the scheduler acknowledges a hold behind the issue records already queued
+        for hold in self.hold_pending:
+            hold[0] -= 1
+        for hold in [h for h in self.hold_pending if h[0] <= 0]:
+            self.hold_pending.remove(hold)
+            self.iss.queue.append({"kind": ISS_HOLD_ACK, "qpn": hold[1]})
 
     def sample(self):
         dut = self.dut
@@ -297,13 +408,49 @@ class Bench:
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
         credit = int(dut.credit_ret.value) if int(dut.credit_ret_valid.value) else None
-        return taken, cmpl, credit
+        recovery = {"hold": None, "qpc": None, "rsp": None, "flush": None}
+        if int(dut.hold_valid.value):
+            recovery["hold"] = unpack(HOLD, int(dut.hold.value))
+        if int(dut.qpc_req_valid.value) and int(dut.qpc_req_ready.value):
+            recovery["qpc"] = unpack(QPC_REQ, int(dut.qpc_req.value))
+        if int(dut.flush_valid.value) and int(dut.flush_ready.value):
+            recovery["flush"] = unpack(FLUSH, int(dut.flush.value))
+        stat = unpack(STAT_EV, int(dut.stat_ev.value))
+        return taken, cmpl, credit, recovery, stat
 
     def commit(self, sample):
         if sample is None:
             return
-        taken, cmpl, credit = sample
+        taken, cmpl, credit, recovery, stat = sample
         model = self.model
+
+        hold = recovery["hold"]
+        if hold:
+            self.holds.append((hold["qpn"], hold["set"]))
+            if hold["set"]:
+                assert hold["qpn"] not in self.held, f"QP {hold['qpn']} held twice"
+                self.held.add(hold["qpn"])
+                self.hold_pending.append([self.rng.randint(*self.hold_delay), hold["qpn"]])
+            else:
+                assert hold["qpn"] in self.held, f"QP {hold['qpn']} released but not held"
+                self.held.discard(hold["qpn"])
+                self.rewind_done(hold["qpn"])
+        request = recovery["qpc"]
+        if request:
+            assert request["qpn"] in self.held, f"QP context access to unheld QP {request['qpn']}"
+            if request["op"] == QPC_READ:
+                self.qpc_reads.append([self.rng.randint(3, 6), request["qpn"]])
+            else:
+                assert request["op"] == QPC_WRITE, f"QP context operation {request['op']}"
+                self.contexts[request["qpn"]] = request["wdata"]
+                self.qpc_writes.append((request["qpn"], request["wdata"]))
+        if recovery["flush"]:
+            flush = recovery["flush"]
+            assert flush["qpn"] in self.held, f"flush of unheld QP {flush['qpn']}"
+            self.flushes.append((flush["qpn"], flush["idx"]))
+            self.flush_wait = self.rng.randint(1, 6)
+        for name, value in stat.items():
+            self.stats[name] += value
 
         # the design applies configuration, then issue records, then acknowledgements
         if taken["cfg"]:
@@ -317,10 +464,16 @@ class Bench:
                         record["wqe_op"], record["first_psn"], record["last_psn"], record["done"])
             if self.on_issue:
                 self.on_issue(record)
+            if record["kind"] == ISS_HOLD_ACK:
+                self.nak_taken(record["qpn"])
         if taken["ack"]:
             self.ack.current = None
             record = taken["ack"]
-            model.ack(record["qpn"], record["psn"], record["syndrome"], bool(record["is_rd_rsp"]))
+            if record["syndrome"] == SYN_NAK_SEQ and not record["is_rd_rsp"]:
+                self.naks_waiting.append(record)
+            else:
+                model.ack(record["qpn"], record["psn"], record["syndrome"],
+                          bool(record["is_rd_rsp"]))
         if taken["rd_err"]:
             self.rd_err.current = None
         if cmpl is not None:
@@ -333,6 +486,36 @@ class Bench:
             assert 0 < credit <= CREDITS, f"credit return of {credit}"
             self.credits += credit
             self.credit_pulses += 1
+
+    def nak_taken(self, qpn):
+        """The hold is acknowledged: the design applies the NAK next, after the issue records."""
+        record = self.naks_waiting.popleft()
+        assert record["qpn"] == qpn, f"hold acknowledged for QP {qpn}, NAK of QP {record['qpn']}"
+        context = self.contexts.get(qpn, 0)
+        pmtu = self.pmtu.get(qpn, 1)
+        result = self.model.nak(qpn, record["psn"], field_get(context, SEND_PSN), pmtu)
+        self.expected_rewind = (qpn, result, len(self.qpc_writes), len(self.flushes), context)
+
+    def rewind_done(self, qpn):
+        assert self.expected_rewind and self.expected_rewind[0] == qpn, "release with no NAK"
+        _, result, writes, flushes, context = self.expected_rewind
+        self.expected_rewind = None
+        self.rewinds.append((qpn, result))
+        if result is None:
+            assert len(self.flushes) == flushes and len(self.qpc_writes) == writes
+            return
+        psn, wqe_idx, msg_ofs, _ = result
+        assert len(self.qpc_writes) == writes + 1, "rewind without one QP context write"
+        assert len(self.flushes) == flushes + 1, "rewind without one flush"
+        want = context
+        for place, value in ((SEND_PSN, psn), (SEND_WQE, wqe_idx), (SEND_MSG_OFS, msg_ofs),
+                             (SEND_SGE_IDX, 0), (SEND_SGE_OFS, msg_ofs)):
+            want = field_set(want, place, value)
+        got = self.qpc_writes[-1][1]
+        assert got == want, (
+            f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
+            f"ofs {field_get(got, SEND_MSG_OFS)}, expected {psn} {wqe_idx} {msg_ofs}")
+        assert self.flushes[-1] == (qpn, wqe_idx), f"flush {self.flushes[-1]}"
 
     async def run(self, cycles, stop=None):
         dut = self.dut
@@ -646,7 +829,7 @@ async def test_drops(dut):
     records = [
         {"qpn": 9, "psn": PSN_MOD - 4},           # before the window
         {"qpn": 9, "psn": 3},                      # past the newest PSN
-        {"qpn": 9, "psn": PSN_MOD - 2, "syndrome": 0x60},  # NAK, counted only
+        {"qpn": 9, "psn": PSN_MOD - 2, "syndrome": SYN_NAK_INVALID},  # NAK, counted only
         {"qpn": 9, "psn": PSN_MOD - 2},           # first message
         {"qpn": 9, "psn": PSN_MOD - 2},           # duplicate
         {"qpn": 9, "psn": 0},                      # part of the Write, across the wrap
@@ -845,3 +1028,122 @@ async def test_completion_stall(dut):
     bench.ack.queue.append({"qpn": 12, "psn": qp.psn - 1})
     await bench.drain(2000)
     assert bench.got.get(12, 0) == 28
+
+
+# -----------------------------------------------------------------------------
+# Sequence error NAK and go-back-N
+# -----------------------------------------------------------------------------
+
+
+def set_live_psn(bench, qpn, psn):
+    """The QP context holds the live PSN, as the segmenter leaves it at check-in."""
+    word = bench.contexts.get(qpn, 0x5A5A << 300 | 0x33 << 100 | qpn)
+    bench.contexts[qpn] = field_set(word, SEND_PSN, psn)
+
+
+async def nak_and_wait(bench, qpn, psn, limit=400):
+    rewinds = len(bench.rewinds)
+    bench.ack.queue.append({"qpn": qpn, "psn": psn, "syndrome": SYN_NAK_SEQ})
+    done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
+    dut = bench.dut
+    assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
+                  f"hold {int(dut.hold_state.value)}, holds {bench.holds}, "
+                  f"waiting {list(bench.naks_waiting)}, expected {bench.expected_rewind}")
+    return bench.rewinds[-1][1]
+
+
+def replay(requester, wqes, rewind):
+    """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs)."""
+    psn, wqe_idx, msg_ofs, _ = rewind
+    requester.psn = psn
+    requester.wqe_idx = wqe_idx
+    for op, first, last, slots in wqes:
+        if psn_diff(last, psn) > psn_diff(last, first):
+            continue
+        if first != psn:
+            # rest of the head message: a Send or Write goes on without a record
+            if op == WQE_READ:
+                requester.bench.iss.queue.append(
+                    {"kind": ISS_READ, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
+                     "slots": slots, "wqe_op": op, "first_psn": psn, "last_psn": last, "done": 1})
+        else:
+            requester.bench.iss.queue.append(
+                {"kind": ISS_MESSAGE, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
+                 "slots": slots, "wqe_op": op, "first_psn": first, "last_psn": last, "done": 1})
+        requester.psn = psn_add(last, 1)
+        requester.wqe_idx = (requester.wqe_idx + 1) % (1 << 16)
+        psn = requester.psn
+
+
+@cocotb.test()
+async def test_nak_rewind(dut):
+    """NAKs inside a Write, at a message start and inside a Read: truncation, credits, send state."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    qp = Requester(bench, 12, 3, PSN_MOD - 6)
+    other = Requester(bench, 13, 4, 9000)
+    qp.configure()
+    other.configure()
+    bench.pmtu[12] = 1
+    await bench.run(5)
+
+    # Send 3, Write 4, Send 1, Read 5 in one request, across the PSN wrap
+    plan = [(WQE_SEND, 3), (WQE_WRITE, 4), (WQE_SEND, 1), (WQE_READ, 5)]
+    wqes = []
+    for op, packets in plan:
+        first = qp.psn
+        qp.message(op, packets)
+        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    other.message(WQE_WRITE, 3)
+    await bench.run(30)
+    set_live_psn(bench, 12, qp.psn)
+    in_use = bench.model.in_use
+
+    # NAK inside the Write: the Send completes, the Write stays, the rest is discarded
+    nak_psn = psn_add(wqes[1][1], 2)
+    rewind = await nak_and_wait(bench, 12, nak_psn)
+    assert rewind is not None
+    assert rewind[0] == nak_psn and rewind[1] == 1 and rewind[2] == 2 * 256
+    assert rewind[3] == psn_diff(qp.psn, nak_psn)
+    assert bench.model.in_use == in_use - 3
+    assert bench.got.get(12, 0) == 1
+
+    # the segmenter sends the rest again, then a NAK at the start of the Read
+    replay(qp, wqes, rewind)
+    await bench.run(30)
+    set_live_psn(bench, 12, qp.psn)
+    rewind = await nak_and_wait(bench, 12, wqes[3][1])
+    assert rewind is not None and rewind[0] == wqes[3][1] and rewind[2] == 0
+    assert bench.got.get(12, 0) == 3
+
+    # a NAK inside the Read reopens it for further requests
+    replay(qp, wqes, rewind)
+    await bench.run(30)
+    set_live_psn(bench, 12, qp.psn)
+    bench.ack.queue.append({"qpn": 12, "psn": wqes[3][1], "is_rd_rsp": 1})
+    await bench.run(20)
+    rewind = await nak_and_wait(bench, 12, psn_add(wqes[3][1], 2))
+    assert rewind is not None and rewind[0] == psn_add(wqes[3][1], 1)
+    assert rewind[2] == 256
+
+    # a NAK outside the window and a NAK for a QP not in RTS are dropped
+    drops = bench.model.drops
+    assert await nak_and_wait(bench, 12, psn_add(qp.psn, 5)) is None
+    assert await nak_and_wait(bench, 14, 0) is None
+    assert bench.model.drops == drops + 2
+
+    # the reissued Read and the other QP finish normally
+    replay(qp, wqes, rewind)
+    await bench.run(30)
+    for response in range(psn_diff(wqes[3][2], wqes[3][1])):
+        bench.ack.queue.append({"qpn": 12, "psn": psn_add(wqes[3][1], response + 1),
+                                "is_rd_rsp": 1})
+    bench.ack.queue.append({"qpn": 13, "psn": psn_add(other.psn, -1)})
+    await bench.drain(2000)
+    assert bench.got.get(12, 0) == 4 and bench.got.get(13, 0) == 1
+    assert bench.model.in_use == 0
+    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the truncation"
+    assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] + bench.stats["drop_state"] == 2
+    retx = sum(r[1][3] for r in bench.rewinds if r[1])
+    assert bench.stats["retx"] == retx
+    assert not bench.held and len(bench.holds) == 10
