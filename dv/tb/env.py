@@ -439,7 +439,8 @@ class Env:
         if packet.opcode in REQUEST_OPCODES:
             self.request_frames += 1
             state = self.qps[qpn]
-            if packet.psn != state.wire_psn:
+            restart = self.model.is_restart(qpn, packet.psn)
+            if packet.psn != state.wire_psn and not restart:
                 self.checker.fault(
                     f"QP {qpn}: wire PSN 0x{packet.psn:06x} after 0x{psn_add(state.wire_psn, -1):06x}, "
                     f"expected 0x{state.wire_psn:06x}"
@@ -481,6 +482,10 @@ class Env:
         position = psn_diff(record.psn, state.config.psn)
         if record.rtype == L.REC_ACK and record.syndrome >> 5 == 0:
             state.acked_position = max(state.acked_position, position)
+        elif record.rtype == L.REC_ACK and record.syndrome == L.SYN_NAK_SEQ:
+            if self.model.note_nak(record.qpn, record.psn):
+                state.acked_position = max(state.acked_position, position - 1)
+                self.recovery_events += 1
         elif record.rtype == L.REC_READ_RSP:
             state.read_reported.add(position)
 

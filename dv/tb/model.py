@@ -213,6 +213,10 @@ class QpModel:
     posted: deque = field(default_factory=deque)
     requests: list = field(default_factory=list)
     sent_packets: int = 0
+    rewind_psn: int = None          # NAKed PSN whose restart has not reached the wire yet
+    nak_psns: list = field(default_factory=list)
+    restarts: list = field(default_factory=list)   # (PSN, PSNs discarded)
+    sent_after_nak: int = 0
 
 
 @dataclass
@@ -227,6 +231,7 @@ class Message:
     is_read: bool
     done_issuing: bool = False
     read_ranges: list = field(default_factory=list)
+    posted: PostedWqe = None
 
 
 class RequesterModel:
@@ -307,10 +312,15 @@ class RequesterModel:
 
     def check_request(self, qpn, packet):
         """Compare a request seen on the wire with the model and advance. Returns a list of faults."""
+        qp = self.qps[qpn]
+        if qp.rewind_psn is not None:
+            if packet.psn == qp.rewind_psn:
+                self._rewind(qp)
+            else:
+                qp.sent_after_nak += 1
         expected = self.expected_next(qpn)
         if expected is None:
             return [f"QP {qpn}: unexpected request {packet.describe()} (nothing posted)"]
-        qp = self.qps[qpn]
         head = qp.head
         mtu = qp.config.mtu
         faults = []
@@ -376,12 +386,15 @@ class RequesterModel:
                 first_psn=first_psn,
                 last_psn=last_psn,
                 is_read=is_read,
+                posted=head,
             )
             messages.append(message)
         if is_read:
             message.read_ranges.append((first_psn, responses))
         message.done_issuing = done
-        if done:
+
+        # a message finished by packets that a pending rewind discards completes only when resent
+        if done and qp.rewind_psn is None:
             self.expected_completions[qpn].append(
                 Cqe(wqe_idx=head.index, qpn=qpn, opcode=message.opcode, status=CST_SUCCESS)
             )
@@ -389,6 +402,62 @@ class RequesterModel:
     def pending(self, qpn):
         qp = self.qps[qpn]
         return qp.head is not None or bool(qp.posted)
+
+    # go-back-N
+
+    def note_nak(self, qpn, psn):
+        """A sequence error NAK at psn was accepted: PSNs before it are acknowledged, and the QP
+        restarts at psn once the packets already past check-in have left. Returns False for a NAK
+        at or beyond the next PSN to send, which lies outside the window and is dropped."""
+        qp = self.qps[qpn]
+        ahead = psn_diff(qp.next_psn, psn)
+        if ahead == 0 or ahead >= PSN_MOD // 2:
+            return False
+        qp.nak_psns.append(psn)
+        qp.rewind_psn = psn
+        qp.sent_after_nak = 0
+        resent = {m.wqe_idx for m in qp.requests if reaches(m, psn)}
+        expected = self.expected_completions[qpn]
+        kept = [cqe for cqe in expected if cqe.wqe_idx not in resent]
+        expected.clear()
+        expected.extend(kept)
+        return True
+
+    def is_restart(self, qpn, psn):
+        qp = self.qps.get(qpn)
+        return qp is not None and qp.rewind_psn is not None and psn == qp.rewind_psn
+
+    def _rewind(self, qp):
+        psn = qp.rewind_psn
+        qp.rewind_psn = None
+        qp.restarts.append((psn, psn_diff(qp.next_psn, psn)))
+
+        kept = [m for m in qp.requests if not reaches(m, psn)]
+        resent = [m for m in qp.requests if reaches(m, psn)]
+        wqes = [m.posted for m in resent]
+        if qp.head is not None and (not wqes or wqes[-1] is not qp.head):
+            wqes.append(qp.head)
+        qp.posted.extendleft(reversed(wqes))
+        qp.head = qp.posted.popleft() if qp.posted else None
+        qp.offset = 0
+
+        # restarting inside a message keeps its first PSN and resends from the NAKed packet
+        holder = resent[0] if resent else None
+        if holder is not None and holder.first_psn != psn:
+            before = psn_diff(psn, holder.first_psn)
+            qp.offset = before * qp.config.mtu
+            holder.last_psn = psn_add(psn, -1)
+            holder.done_issuing = False
+            ranges = []
+            for first, count in holder.read_ranges:
+                inside = psn_diff(psn, first)
+                if inside == 0 or inside >= PSN_MOD // 2:
+                    break
+                ranges.append((first, min(count, inside)))
+            holder.read_ranges = ranges
+            kept.append(holder)
+        qp.requests = kept
+        qp.next_psn = psn
 
 
 # -----------------------------------------------------------------------------
@@ -423,6 +492,11 @@ def expected_read_response(qp, psn, msn, syndrome, data):
 # -----------------------------------------------------------------------------
 # Helpers
 # -----------------------------------------------------------------------------
+
+
+def reaches(message, psn):
+    """The message holds psn or a later PSN."""
+    return psn_diff(message.last_psn, psn) < PSN_MOD // 2
 
 
 def first_difference(left, right):

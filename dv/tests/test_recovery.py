@@ -1,0 +1,447 @@
+# =============================================================================
+# test_recovery.py : sequence error NAK and go-back-N retransmission
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb import layouts as L
+from tb.env import Env
+from tb.frames import parse_frame
+from tb.host import ReadTiming
+from tb.layouts import Record
+from tb.model import OP_READ_REQUEST, REQUEST_OPCODES, packet_count, psn_add, psn_diff
+
+REG_CNT_RETX    = 0x0118
+REG_CNT_NAK_SEQ = 0x0124
+
+PSN_TOP = 1 << 24
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+
+
+def wire_restarts(env, qpn):
+    """(PSN before, PSN after) wherever a request of the QP does not follow the one before it.
+    Only for QPs that send no Read request, whose PSN step is one."""
+    restarts = []
+    previous = None
+    for _, _, frame_qpn, opcode, psn, _ in env.frame_log:
+        if frame_qpn != qpn or opcode not in REQUEST_OPCODES:
+            continue
+        if previous is not None and psn != psn_add(previous, 1):
+            restarts.append((previous, psn))
+        previous = psn
+    return restarts
+
+
+def requests_of(env, qpn):
+    """Every request packet of the QP seen on the wire, in order."""
+    dest = env.qps[qpn].config.dest_qpn.to_bytes(3, "big")
+    packets = []
+    for frame in env.captured[env.frames_at_reset:]:
+        if bytes(frame[47:50]) != dest:
+            continue
+        packet, _ = parse_frame(frame)
+        if packet.opcode in REQUEST_OPCODES:
+            packets.append(packet)
+    return packets
+
+
+async def check_recovery(env):
+    """Every accepted NAK was answered by a restart at its PSN, and the counters agree with the model."""
+    naks = 0
+    discarded = 0
+    for qpn, qp in env.model.qps.items():
+        if qp.rewind_psn is not None:
+            env.checker.fault(f"QP {qpn}: NAK at 0x{qp.rewind_psn:06x} accepted, no request restarted there")
+        restarted = [psn for psn, _ in qp.restarts]
+        if restarted != qp.nak_psns:
+            env.checker.fault(
+                f"QP {qpn}: NAKs at {[hex(p) for p in qp.nak_psns]}, restarts at {[hex(p) for p in restarted]}"
+            )
+        naks += len(qp.nak_psns)
+        discarded += sum(count for _, count in qp.restarts)
+        for psn, count in qp.restarts:
+            env.log.info("QP %d restarted at 0x%06x, %d PSNs discarded", qpn, psn, count)
+    seen_naks = await env.read(REG_CNT_NAK_SEQ)
+    seen_retx = await env.read(REG_CNT_RETX)
+    if seen_naks != naks:
+        env.checker.fault(f"CNT_NAK_SEQ reads {seen_naks}, {naks} sequence error NAKs were accepted")
+    if seen_retx != discarded:
+        env.checker.fault(f"CNT_RETX reads {seen_retx}, the rewinds discarded {discarded} PSNs")
+    return naks, discarded
+
+
+async def wait_quiet(env, cycles=600, budget=40000):
+    """Wait until the peer has nothing left to send and the record port has been idle a while."""
+    start = env.cycle()
+    while not env.peer.idle() or env.records.queue:
+        if env.cycle() - start > budget:
+            env.checker.fault(f"peer still busy after {budget} cycles")
+            raise AssertionError(env.checker.faults[0])
+        await ClockCycles(env.dut.clk, 50)
+    await ClockCycles(env.dut.clk, cycles)
+
+
+async def inject_nak(env, qpn, psn):
+    record = Record(L.REC_ACK, qpn=qpn, psn=psn, syndrome=L.SYN_NAK_SEQ, msn=env.peer.qps[qpn].msn)
+    await env.accepted(env.records.send(record))
+
+
+# -----------------------------------------------------------------------------
+# Directed cases
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_nak_in_write(dut):
+    """A 16 KB Write at MTU 256 loses packet 20 while eight other QPs stream 4 KB Writes."""
+    env = Env(dut, seed=901)
+    await env.start()
+    target = 100
+    streamers = range(200, 208)
+    await env.add_qp(target, pmtu=1, ring_log_size=5)
+    for qpn in streamers:
+        await env.add_qp(qpn, pmtu=1, ring_log_size=6)
+    await env.mark_setup_done()
+
+    first = env.qps[target].config.psn
+    write_psn = psn_add(first, 1)
+    lost = psn_add(write_psn, 20)
+    env.peer.faults.drop_requests.add((target, lost))
+
+    for qpn in streamers:
+        for _ in range(4):
+            await env.post(qpn, env.write_wqe(4096, pieces=2, offset=env.rng.randrange(64)), ring=False)
+    await env.post(target, env.send_wqe(100), ring=False)
+    write = env.write_wqe(16384, pieces=4, offset=13)
+    await env.post(target, write, ring=False)
+    await env.post(target, env.send_wqe(300, pieces=2), ring=False)
+    for qpn in list(streamers)[:4]:
+        await env.doorbell(qpn)
+    await env.doorbell(target)
+    for qpn in list(streamers)[4:]:
+        await env.doorbell(qpn)
+    await env.wait_done(budget=300000)
+
+    # wire PSNs run on past the loss, then restart exactly at it
+    restarts = wire_restarts(env, target)
+    if len(restarts) != 1 or restarts[0][1] != lost:
+        env.checker.fault(f"QP {target}: wire restarts {[(hex(a), hex(b)) for a, b in restarts]}, "
+                          f"expected one at 0x{lost:06x}")
+    for qpn in streamers:
+        if wire_restarts(env, qpn):
+            env.checker.fault(f"QP {qpn} restarted although nothing was lost: {wire_restarts(env, qpn)}")
+
+    # retransmitted payload against host memory at the packet's own offset
+    data = env.payload_of(write)
+    write_packets = 0
+    for packet in requests_of(env, target):
+        index = psn_diff(packet.psn, write_psn)
+        if index >= 64:
+            continue
+        if packet.payload != data[256 * index:256 * (index + 1)]:
+            env.checker.fault(f"QP {target}: Write packet {index} (PSN 0x{packet.psn:06x}) payload differs")
+        write_packets += 1
+    env.log.info("QP %d sent %d Write packets for 64, %d of them after the NAK was accepted",
+                 target, write_packets, env.model.qps[target].sent_after_nak)
+
+    naks, discarded = await check_recovery(env)
+    if naks != 1:
+        env.checker.fault(f"{naks} NAKs accepted, expected exactly one")
+    if restarts:
+        wire_discarded = psn_diff(psn_add(restarts[0][0], 1), lost)
+        if discarded != wire_discarded:
+            env.checker.fault(f"the model discarded {discarded} PSNs, the wire ran {wire_discarded} past the loss")
+    await env.finish("nak_in_write")
+
+
+@cocotb.test()
+async def test_nak_in_read(dut):
+    """NAKs inside the response range of a Read and of a Read split in two requests."""
+    env = Env(dut, seed=902)
+    await env.start()
+    await env.add_qp(30, pmtu=1)
+    await env.add_qp(31, pmtu=1)
+    await env.mark_setup_done()
+
+    # QP 30: a Write of three packets, then a Read of ten responses NAKed at its fifth
+    first = env.qps[30].config.psn
+    read_psn = psn_add(first, 3)
+    short_nak = psn_add(read_psn, 4)
+    short = env.read_wqe(10 * 256 - 40)
+
+    # QP 31: a Read of 300 responses, sent as 256 and 44, NAKed at response 100
+    long_psn = env.qps[31].config.psn
+    long_nak = psn_add(long_psn, 100)
+    long = env.read_wqe(300 * 256)
+
+    # the responses from the NAKed PSN on are lost on their first answer only
+    for index in range(4, 10):
+        env.peer.faults.drop_read_rsp.add((30, psn_add(read_psn, index)))
+    for index in range(100, 300):
+        env.peer.faults.drop_read_rsp.add((31, psn_add(long_psn, index)))
+
+    await env.post(30, env.write_wqe(600))
+    await env.post(30, short)
+    await env.post(31, long)
+    for _ in range(400):
+        if env.model.qps[30].sent_packets >= 4 and env.model.qps[31].sent_packets >= 2:
+            break
+        await ClockCycles(dut.clk, 50)
+    await wait_quiet(env)
+    if env.qps[30].completed != 1 or env.qps[31].completed != 0:
+        env.checker.fault(f"before the NAKs {env.qps[30].completed} and {env.qps[31].completed} completions, "
+                          "expected the Write only")
+
+    env.peer.faults.drop_read_rsp.clear()
+    await inject_nak(env, 30, short_nak)
+    await inject_nak(env, 31, long_nak)
+    await env.wait_done(budget=100000)
+
+    # the PSN runs on after the reissued Read
+    await env.post(30, env.send_wqe(50))
+    await env.wait_done(budget=20000)
+
+    # reissued requests carry the address and length moved by the same offset
+    cases = [
+        (30, short, read_psn, short_nak, [read_psn, short_nak]),
+        (31, long, long_psn, long_nak, [long_psn, psn_add(long_psn, 256), long_nak]),
+    ]
+    for qpn, wqe, start, nak_psn, wanted in cases:
+        reads = [p for p in requests_of(env, qpn) if p.opcode == OP_READ_REQUEST]
+        psns = [p.psn for p in reads]
+        if psns != wanted:
+            env.checker.fault(f"QP {qpn}: Read requests at {[hex(p) for p in psns]}, expected {[hex(p) for p in wanted]}")
+            continue
+        offset = 256 * psn_diff(nak_psn, start)
+        reissued = reads[-1]
+        expected = (wqe.remote_addr + offset, wqe.rkey, wqe.length - offset)
+        if reissued.reth != expected:
+            env.checker.fault(f"QP {qpn}: reissued RETH {reissued.reth}, expected {expected}")
+        responses = packet_count(reissued.reth[2], 256)
+        env.log.info("QP %d reissued its Read at 0x%06x for %d responses", qpn, nak_psn, responses)
+    sends = [p for p in requests_of(env, 30) if p.opcode == 0x04]
+    if not sends or sends[-1].psn != psn_add(read_psn, 10):
+        env.checker.fault(f"QP 30: Send after the Read at {[hex(p.psn) for p in sends]}, "
+                          f"expected 0x{psn_add(read_psn, 10):06x}")
+
+    await check_recovery(env)
+    await env.finish("nak_in_read")
+
+
+@cocotb.test()
+async def test_nak_psn_wrap(dut):
+    """Rewinds that cross 2^24: a NAK before the wrap, one after it, and a Read whose responses wrap."""
+    env = Env(dut, seed=903)
+    await env.start()
+    await env.add_qp(40, pmtu=1, psn=PSN_TOP - 10)
+    await env.add_qp(41, pmtu=1, psn=PSN_TOP - 6)
+    await env.add_qp(42, pmtu=1, psn=PSN_TOP - 3)
+    await env.mark_setup_done()
+
+    # 40: Write PSNs 0xFFFFF6..0x000009, lost 0xFFFFFD
+    # 41: Send PSNs 0xFFFFFA..0x000005, lost 0x000002
+    # 42: Read PSNs 0xFFFFFD..0x000002 lost as a request, then a Write at 0x000003
+    drops = {40: PSN_TOP - 3, 41: 2, 42: PSN_TOP - 3}
+    for qpn, psn in drops.items():
+        env.peer.faults.drop_requests.add((qpn, psn))
+    await env.post(40, env.write_wqe(20 * 256 - 5, pieces=3))
+    await env.post(41, env.send_wqe(12 * 256 - 7, pieces=2))
+    await env.post(42, env.read_wqe(6 * 256))
+    await env.post(42, env.write_wqe(2 * 256))
+    await env.wait_done(budget=100000)
+
+    for qpn in (40, 41):
+        restarts = wire_restarts(env, qpn)
+        if [after for _, after in restarts] != [drops[qpn]]:
+            env.checker.fault(f"QP {qpn}: wire restarts {[(hex(a), hex(b)) for a, b in restarts]}, "
+                              f"expected one at 0x{drops[qpn]:06x}")
+    reads = [p.psn for p in requests_of(env, 42) if p.opcode == OP_READ_REQUEST]
+    if reads != [PSN_TOP - 3, PSN_TOP - 3]:
+        env.checker.fault(f"QP 42: Read requests at {[hex(p) for p in reads]}, expected 0xfffffd twice")
+
+    await check_recovery(env)
+    await env.finish("nak_psn_wrap")
+
+
+@cocotb.test()
+async def test_nak_zero_length(dut):
+    """Zero-length Sends and Writes lost and sent again as one ONLY packet each."""
+    env = Env(dut, seed=904)
+    await env.start()
+    await env.add_qp(50, pmtu=2)
+    await env.add_qp(51, pmtu=2)
+    await env.mark_setup_done()
+
+    lost = {50: env.qps[50].config.psn, 51: psn_add(env.qps[51].config.psn, 1)}
+    for qpn, psn in lost.items():
+        env.peer.faults.drop_requests.add((qpn, psn))
+    await env.post(50, env.send_wqe(0), ring=False)
+    await env.post(50, env.send_wqe(0), ring=False)
+    await env.post(50, env.write_wqe(0), ring=False)
+    await env.post(50, env.send_wqe(8, inline=True))
+    await env.post(51, env.send_wqe(16), ring=False)
+    await env.post(51, env.write_wqe(0), ring=False)
+    await env.post(51, env.send_wqe(0))
+    await env.wait_done(budget=30000)
+
+    for qpn, psn in lost.items():
+        restarts = wire_restarts(env, qpn)
+        if [after for _, after in restarts] != [psn]:
+            env.checker.fault(f"QP {qpn}: wire restarts {[(hex(a), hex(b)) for a, b in restarts]}, "
+                              f"expected one at 0x{psn:06x}")
+        copies = [p for p in requests_of(env, qpn) if p.psn == psn]
+        if len(copies) != 2 or any(p.payload or p.opcode not in (0x04, 0x0A) for p in copies):
+            env.checker.fault(f"QP {qpn}: PSN 0x{psn:06x} sent as {[p.describe() for p in copies]}")
+
+    await check_recovery(env)
+    await env.finish("nak_zero_length")
+
+
+@cocotb.test()
+async def test_nak_sge_boundaries(dut):
+    """Rewinds that land exactly on an SGE end followed by empty SGEs, and inside a later SGE."""
+    env = Env(dut, seed=905)
+    await env.start()
+    await env.add_qp(60, pmtu=1)
+    await env.add_qp(61, pmtu=1)
+    await env.mark_setup_done()
+
+    # SGE lengths 256, 0, 0, 300, 0, 500, 992: packet 1 starts on SGE 3, packet 3 inside SGE 5
+    lengths = [256, 0, 0, 300, 0, 500, 992]
+    lost = {60: 1, 61: 3}
+    for qpn, index in lost.items():
+        sges = [env.buffer(length, offset=env.rng.randrange(1, 64)) for length in lengths]
+        env.peer.faults.drop_requests.add((qpn, psn_add(env.qps[qpn].config.psn, index)))
+        await env.post(qpn, env.write_wqe(sum(lengths), sges=sges))
+        await env.post(qpn, env.send_wqe(40, inline=True))
+    await env.wait_done(budget=40000)
+
+    for qpn, index in lost.items():
+        psn = psn_add(env.qps[qpn].config.psn, index)
+        restarts = wire_restarts(env, qpn)
+        if [after for _, after in restarts] != [psn]:
+            env.checker.fault(f"QP {qpn}: wire restarts {[(hex(a), hex(b)) for a, b in restarts]}, "
+                              f"expected one at 0x{psn:06x}")
+
+    await check_recovery(env)
+    await env.finish("nak_sge_boundaries")
+
+
+@cocotb.test()
+async def test_nak_ring_wrap(dut):
+    """Rewinds into WQEs that straddle the end of a 16-slot ring, with the ring reused meanwhile."""
+    env = Env(dut, seed=906)
+    await env.start()
+    await env.add_qp(70, pmtu=1, ring_log_size=4, wqe_idx=0xFFF3)
+    await env.mark_setup_done()
+
+    # two-slot Writes of four packets from ring index 0xFFF3 on, the seventh (packets 24 to 27)
+    # at index 0xFFFF across the ring end and the index wrap
+    first = env.qps[70].config.psn
+    for index in (5, 25, 41):
+        env.peer.faults.drop_requests.add((70, psn_add(first, index)))
+    for _ in range(12):
+        await env.post(70, env.write_wqe(4 * 256 - 9, pieces=4, offset=env.rng.randrange(64)))
+    await env.wait_done(budget=80000)
+
+    await check_recovery(env)
+    await env.finish("nak_ring_wrap")
+
+
+# -----------------------------------------------------------------------------
+# Random loss
+# -----------------------------------------------------------------------------
+
+SEEDS = [31, 32, 33]
+
+
+class LossyLink:
+    """Loses request packets on the way to the peer.
+
+    Only a packet that the peer would take in sequence is lost. No ACK timeout is built, so a
+    loss must always be answered by a NAK: the QP must have a later packet to send, and the
+    packet must not be the restart of an earlier NAK, because the peer stays silent on
+    out-of-sequence packets until the restart arrives.
+    """
+
+    def __init__(self, env, rate, rng):
+        self.env = env
+        self.rate = rate
+        self.rng = rng
+        self.lost = 0
+        self.deliver = env.peer.receive
+        env.peer.receive = self.receive
+
+    def receive(self, qpn, packet):
+        peer_qp = self.env.peer.qps.get(qpn)
+        if (
+            peer_qp is not None
+            and packet.psn == peer_qp.epsn
+            and not peer_qp.nak_sent
+            and self.env.model.pending(qpn)
+            and self.rng.random() < self.rate
+        ):
+            self.lost += 1
+            return
+        self.deliver(qpn, packet)
+
+
+def random_wqe(env, mtu):
+    kind = env.rng.choices(["send", "write", "read", "inline"], weights=[4, 4, 2, 2])[0]
+    length = env.rng.choice([0, env.rng.randrange(1, 64), env.rng.randrange(1, 3 * mtu + 2),
+                             env.rng.randrange(1, 6000)])
+    offset = env.rng.randrange(64)
+    pieces = env.rng.randrange(1, 6)
+    if kind == "inline":
+        return env.send_wqe(min(length, L.MAX_INLINE), inline=True)
+    if kind == "read":
+        return env.read_wqe(length)
+    if kind == "write":
+        return env.write_wqe(length, pieces=pieces, offset=offset)
+    return env.send_wqe(length, pieces=pieces, offset=offset)
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=SEEDS)
+async def test_random_loss(dut, seed):
+    rng = random.Random(seed * 104729)
+    timing = ReadTiming(
+        latency=rng.randrange(10, 200),
+        jitter=rng.randrange(0, 100),
+        reorder=rng.choice(["random", "none", "reverse"]),
+    )
+    env = Env(
+        dut,
+        seed=seed,
+        mac=rng.choice(["ready", "random"]),
+        mac_pause=0.3,
+        timing=timing,
+        record_gap=rng.choice([0.0, 0.3]),
+        peer_delay=rng.randrange(20, 300),
+        coalesce=rng.choice([1, 4]),
+    )
+    await env.start()
+    link = LossyLink(env, rate=0.04, rng=random.Random(seed))
+
+    qpns = env.rng.sample(range(1024), 6)
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=env.rng.randrange(1, 4), ring_log_size=6)
+    await env.mark_setup_done()
+    for qpn in qpns:
+        mtu = env.qps[qpn].config.mtu
+        for _ in range(14):
+            await env.post(qpn, random_wqe(env, mtu), ring=False)
+        await env.doorbell(qpn)
+    await env.wait_done(budget=400000)
+
+    env.log.info("seed %d: %d requests lost, %d request frames", seed, link.lost, env.request_frames)
+    naks, _ = await check_recovery(env)
+    if link.lost and not naks:
+        env.checker.fault(f"{link.lost} requests lost and no NAK accepted")
+    await env.finish(f"random_loss_{seed}")
