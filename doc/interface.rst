@@ -810,6 +810,29 @@ deadline and no later than one scan period after it. A QP may have at most ``max
 outstanding, counting split and reissued requests; a further Read waits until a request's last response
 arrives.
 
+The protocol models (Protocol models of go-back-N recovery, section 5) settled the following rules, which
+bind the recovery steps still to be built.
+
+- A local ACK timeout or an implied sequence error starts a replay whose horizon is the live PSN before the
+  rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
+  ends when the oldest unacknowledged PSN reaches the horizon. During a replay no ACK, NAK or READ_RSP
+  record acknowledges a PSN at or past the live PSN, a READ_RSP at or past it is dropped, and the window of
+  section 9.4 runs at least to the PSN before the horizon.
+- During a replay a Read request that starts before the horizon asks for exactly one response.
+- A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
+  sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
+  rewind has happened, later out-of-order ACKs, NAKs and responses of the QP are ignored until the expected
+  response arrives or the replay ends.
+- A sequence error NAK at the PSN of the QP's last sequence error rewind, with no new PSN acknowledged since,
+  is a copy and is dropped.
+- The retry count and the RNR retry count reload from the QP context whenever an ACK or READ_RSP record
+  acknowledges new PSNs.
+- An RNR NAK rewinds to p at once, returning the discarded credits, and drops the QP's buffered WQEs. The
+  expiry of the delay only unblocks the QP, and no ACK timeout is armed while it waits.
+- After a rewind the hold is released only once the prefetch unit has applied the flush.
+- For a MODIFY to ERROR the retransmit unit takes its own hold after the registers' hold, so queued issue
+  records are applied before the error move.
+
 10.1 Status of this section
 ---------------------------
 

@@ -1,0 +1,401 @@
+=========================
+Recovery protocol models
+=========================
+
+1. Design
+=========
+
+Go-back-N recovery is checked with two Rumur (Murphi) models. The message model follows the packets,
+acknowledgements and NAKs between the requester and a responder. The pipeline model follows the issue pipeline
+cycle by cycle, with the scheduler's bitmaps, the checkout buffer, the prefetch head, the issue record channel
+and the holds. Each model is small enough to be checked exhaustively in under five minutes, and each property
+that fails gives a counterexample trace.
+
+``make model`` runs both models outside CI. The files are listed in the following table.
+
++---------------------------+------------------------------------------------------------------------------+
+| File                      | Content                                                                      |
++===========================+==============================================================================+
+| ``dv/model/requester.m``  | message model                                                                |
++---------------------------+------------------------------------------------------------------------------+
+| ``dv/model/pipeline.m``   | pipeline model                                                               |
++---------------------------+------------------------------------------------------------------------------+
+| ``dv/model/run.sh``       | generates, compiles and runs both verifiers in ``build/model/``, and fails   |
+|                           | on any error, uncovered cover point or run longer than 300 s                 |
++---------------------------+------------------------------------------------------------------------------+
+
+The verifiers are compiled with ``cc -O2 -mcx16 -pthread``. Deadlock detection is off in both, because every
+run ends in a quiet state with nothing left to do. Stuck states are found by each model's liveness property
+instead, which requires that from every reachable state some path completes every posted WQE.
+
+2. Message model
+================
+
+2.1 Abstraction
+---------------
+
+The requester is the whole transmit engine. One rule issues one packet or one Read request, or applies one
+record, as if every action that needs a hold got it at once. The pipeline model covers the hold itself. PSNs
+run modulo 8 instead of 2^24, and the streams start at PSN 6 and 7 so that both wrap. Every packet carries its
+stream position as a ghost field, which stands for its payload bytes, so a packet that carries the bytes of
+another PSN is caught where it is accepted.
+
+The responder follows the InfiniBand rules for a reliable connection. It accepts only the expected PSN, sends
+one sequence NAK per gap and then drops out-of-sequence packets silently, acknowledges a duplicate Send or
+Write with its newest PSN, and serves a duplicate Read only when it lies inside the Read request it repeats
+(as the Linux soft-RoCE responder does). It sends the responses of a Read before any later acknowledgement.
+
+Each QP has one in-order channel in each direction. The network loses any message and duplicates the message
+at the head of a channel. The responder can answer a Send with an RNR NAK or any request with a remote access
+NAK, after which it drops everything. An ACK timeout can fire early, while traffic is still in flight. These
+events share a budget of faults per run, so the network delivers after the last one. A timeout that is not
+early fires only when nothing is in flight on either QP and the QP cannot send, because a real timeout
+outlasts a round trip. An RNR delay is taken to outlast the records already on their way back.
+
+2.2 Sizes
+---------
+
+The model's sizes are listed in the following table.
+
++---------------------------+-----------------------------------------------------------------------------+
+| Item                      | Size                                                                        |
++===========================+=============================================================================+
+| QPs                       | 2                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| PSN space                 | 8, responder duplicate window 4                                             |
++---------------------------+-----------------------------------------------------------------------------+
+| PSN credits               | 3, shared by both QPs                                                       |
++---------------------------+-----------------------------------------------------------------------------+
+| QP 0 WQEs                 | a 2-packet Write, then a 2-response Read                                    |
++---------------------------+-----------------------------------------------------------------------------+
+| QP 1 WQEs                 | a 1-response Read, then a 1-packet Send                                     |
++---------------------------+-----------------------------------------------------------------------------+
+| channel depth             | 3 messages each way per QP                                                  |
++---------------------------+-----------------------------------------------------------------------------+
+| faults per run            | 2                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| transport retry count     | 2, RNR retries unlimited                                                    |
++---------------------------+-----------------------------------------------------------------------------+
+
+With three credits, QP 0's Read can be cut into two requests, so split Reads, their reissue and the credit
+contention between the QPs are all reached.
+
+2.3 Properties
+--------------
+
+The properties are listed in the following table.
+
++-----------------------------------------+---------------------------------------------------------------+
+| Property                                | Check                                                         |
++=========================================+===============================================================+
+| data and order at the responder         | every accepted packet carries the bytes of its PSN, so each   |
+|                                         | message is accepted exactly once and in order                 |
++-----------------------------------------+---------------------------------------------------------------+
+| Read data                               | every Read response taken carries the bytes of its PSN        |
++-----------------------------------------+---------------------------------------------------------------+
+| completion                              | every WQE completes once, in order, a Send or Write only      |
+|                                         | after the responder took its last packet, a Read only after   |
+|                                         | all its responses were taken                                  |
++-----------------------------------------+---------------------------------------------------------------+
+| acknowledgement                         | no record acknowledges a PSN that has not been sent           |
++-----------------------------------------+---------------------------------------------------------------+
+| credits                                 | free credits plus each QP's live PSN minus its oldest         |
+|                                         | unacknowledged PSN equal the total at all times               |
++-----------------------------------------+---------------------------------------------------------------+
+| duplicate Reads                         | a repeated Read request lies inside the request it repeats    |
++-----------------------------------------+---------------------------------------------------------------+
+| retries                                 | a QP runs out of retries only after more faults than retries  |
+|                                         | struck it, or after its responder went to error               |
++-----------------------------------------+---------------------------------------------------------------+
+| progress                                | from every state, every WQE can still complete (liveness)     |
++-----------------------------------------+---------------------------------------------------------------+
+
+PSN contiguity holds by construction here, since the send state drives the wire directly. The pipeline model
+checks it on the packets leaving check-in.
+
+2.4 What it leaves out
+----------------------
+
+The message model leaves out the issue pipeline and the hold, which the pipeline model covers, and all timing
+other than the order of events. It has no WQE fetch, payload read error, MODIFY command, QP reset, ``max_rd``
+limit, reordering network or responder that loses its Read table, and RNR retry exhaustion is not reached.
+
+3. Pipeline model
+=================
+
+3.1 Abstraction
+---------------
+
+One clock rule is one cycle of every unit. Units talk through one-cycle channel registers, which the clock
+reads at the start of the cycle and rewrites. The network, the host and software act between clocks.
+
+The scheduler keeps has-work, busy and blocked bits and one held and one acknowledge-due bit per owner. Its
+picker has two stages, and the last one rechecks eligibility, sets busy and takes a credit. A HOLD_ACK enters
+the grant FIFO ahead of new packet grants. The segmenter has checkout, Decide and Walk stages, and Walk also
+checks in. The QP context RAM has its checkout buffer, and the prefetch unit keeps each QP's head WQE and
+applies releases and flushes. The retransmit unit takes one record per cycle, configuration first, then issue
+records, then ACK records.
+
+The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
+ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
+stands for the window and clamp rules that the message model checks. The latencies are listed in the following
+table.
+
++------------------------------------------------------+------------------------------------------------------+
+| Step                                                 | Cycles                                               |
++======================================================+======================================================+
+| hold request to the held bit                         | 1                                                    |
++------------------------------------------------------+------------------------------------------------------+
+| first picker stage to the last stage                 | 1                                                    |
++------------------------------------------------------+------------------------------------------------------+
+| grant FIFO                                           | 2 entries                                            |
++------------------------------------------------------+------------------------------------------------------+
+| checkout (context read and head WQE)                 | 1                                                    |
++------------------------------------------------------+------------------------------------------------------+
+| Decide                                               | 1, plus 3 for a Read's credit request and answer     |
++------------------------------------------------------+------------------------------------------------------+
+| Walk and check-in                                    | 1                                                    |
++------------------------------------------------------+------------------------------------------------------+
+| release applied by the prefetch unit                 | 2, then 1 for the work update                        |
++------------------------------------------------------+------------------------------------------------------+
+| check-in write reaching the context RAM              | 6                                                    |
++------------------------------------------------------+------------------------------------------------------+
+| issue record FIFO                                    | 2 entries                                            |
++------------------------------------------------------+------------------------------------------------------+
+
+The check-in write is held back for six cycles to stand for port contention. That is longer than the four
+cycles from a check-in to the next checkout of the same QP, so the checkout buffer's bypass is used.
+
+3.2 Sizes
+---------
+
+The model's sizes are listed in the following table.
+
++---------------------------+-----------------------------------------------------------------------------+
+| Item                      | Size                                                                        |
++===========================+=============================================================================+
+| QPs                       | 2                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| QP 0 WQEs                 | a 2-packet Send, then a 2-response Read                                     |
++---------------------------+-----------------------------------------------------------------------------+
+| QP 1 WQEs                 | a 1-packet Send                                                             |
++---------------------------+-----------------------------------------------------------------------------+
+| PSN credits               | 3                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| recovery events per run   | 2, each a sequence NAK (at the oldest or newest PSN on the wire), a fatal   |
+|                           | NAK or a MODIFY to ERROR                                                    |
++---------------------------+-----------------------------------------------------------------------------+
+| ACK record FIFO           | 2 entries                                                                   |
++---------------------------+-----------------------------------------------------------------------------+
+
+3.3 Properties
+--------------
+
+The properties are listed in the following table.
+
++-----------------------------------------+---------------------------------------------------------------+
+| Property                                | Check                                                         |
++=========================================+===============================================================+
+| ownership                               | at most one packet of a QP between grant and check-in, and    |
+|                                         | only while its busy bit is set                                |
++-----------------------------------------+---------------------------------------------------------------+
+| holds                                   | no packet grant of a QP whose hold has been acknowledged and  |
+|                                         | not released, for either owner                                |
++-----------------------------------------+---------------------------------------------------------------+
+| data                                    | a checkout reads the send state last written by a check-in,   |
+|                                         | a rewind or a command, and the prefetch head WQE is the one   |
+|                                         | that send state names                                         |
++-----------------------------------------+---------------------------------------------------------------+
+| order                                   | packets leave in PSN order, except that after a rewind the    |
+|                                         | next packet starts exactly at the rewind PSN                  |
++-----------------------------------------+---------------------------------------------------------------+
+| completion                              | every WQE completes once, in order, with SUCCESS only after   |
+|                                         | its last PSN is acknowledged, and no issue record arrives     |
+|                                         | after the QP's error move                                     |
++-----------------------------------------+---------------------------------------------------------------+
+| credits                                 | free credits, credits in flight on the return channel and in  |
+|                                         | the pipeline, and each QP's live minus oldest unacknowledged  |
+|                                         | PSN add up to the total at all times                          |
++-----------------------------------------+---------------------------------------------------------------+
+| hold bound                              | a retransmit hold's acknowledgement reaches the retransmit    |
+|                                         | unit within 18 cycles of the cycle in which it asked, and a   |
+|                                         | register hold's acknowledgement reaches the registers within  |
+|                                         | 14 cycles                                                     |
++-----------------------------------------+---------------------------------------------------------------+
+| progress                                | from every state, every WQE can still complete (liveness)     |
++-----------------------------------------+---------------------------------------------------------------+
+
+Both bounds are tight, since the model fails with 17 and 13. The longest case is a hold that arrives in the
+cycle in which the last picker stage grants the QP a Read request that ends its WQE. The request asks for
+credits, checks in, and its release is applied before busy clears. The HOLD_ACK then passes the grant FIFO,
+the three segmenter stages and the issue record FIFO. In the RTL the bound is the same sum with the RTL's own
+latencies, plus the segmenter time of every grant that can wait ahead of the HOLD_ACK in the grant FIFO. It
+holds only while the segmenter's outputs and the completion writer are not stalled.
+
+3.4 What it leaves out
+----------------------
+
+The pipeline model leaves out PSN wrap, the window rules and the responder, which the message model covers,
+and the payload path, the header builder and the closer, so that a packet leaves at check-in. It has no RNR
+NAK or timeout of its own, since both act as a sequence NAK here, no read error, QP reset, WQE fetch other
+than the refetch after a flush, weighted round robin or round bookkeeping, and no tracking pool limit.
+
+4. Results
+==========
+
+The runs are listed in the following table. They used eight threads on a shared machine, so times vary, and
+a full run of both models took about two minutes with the C compilation. Every cover point in both models was reached.
+
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| Run                           | States       | Rules fired | Time    | Result                           |
++===============================+==============+=============+=========+==================================+
+| message model (``make model``)| 794,895      | 2,929,521   | 29 s    | no error                         |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| pipeline model (``make        | 842,518      | 2,345,501   | 52 s    | no error                         |
+| model``)                      |              |             |         |                                  |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| message model with 3 faults   | 8,397,280    | 35,718,629  | 543 s   | no error                         |
+| (not part of ``make model``)  |              |             |         |                                  |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+
+To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
+again, one at a time. Each model then failed as listed in the following table.
+
++-----------------------------------------------------------+---------------------------------------------------+
+| Rule taken out                                            | Failure                                           |
++===========================================================+===================================================+
+| clamp at the live PSN (5.1)                               | credits returned beyond the total                 |
++-----------------------------------------------------------+---------------------------------------------------+
+| window to the horizon (5.1)                               | retries run out with one fault                    |
++-----------------------------------------------------------+---------------------------------------------------+
+| horizon carried by a rewind during a replay (5.1)         | duplicate Read reaches past its original request  |
++-----------------------------------------------------------+---------------------------------------------------+
+| one-response Read requests below the horizon (5.2)        | duplicate Read reaches past its original request  |
++-----------------------------------------------------------+---------------------------------------------------+
+| implied sequence error on an ACK (5.3)                    | Read completed before its last response           |
++-----------------------------------------------------------+---------------------------------------------------+
+| implied sequence error on a NAK (5.3)                     | Read completed before its last response           |
++-----------------------------------------------------------+---------------------------------------------------+
+| ignoring after a timeout rewind (5.3)                     | retries run out with one fault                    |
++-----------------------------------------------------------+---------------------------------------------------+
+| dropping a copy of a sequence NAK (5.4)                   | a PSN acknowledged before it was sent             |
++-----------------------------------------------------------+---------------------------------------------------+
+| retry count reload (5.5)                                  | retries run out with fewer faults than retries    |
++-----------------------------------------------------------+---------------------------------------------------+
+| hold released after the flush (5.7)                       | head WQE does not match the send state            |
++-----------------------------------------------------------+---------------------------------------------------+
+| recheck of held in the last picker stage                  | grant after a hold acknowledgement                |
++-----------------------------------------------------------+---------------------------------------------------+
+| busy cleared only when the release is applied             | grant before the release is applied               |
++-----------------------------------------------------------+---------------------------------------------------+
+| checkout buffer bypass                                    | send state read before its write reached the RAM  |
++-----------------------------------------------------------+---------------------------------------------------+
+| one held bit per owner                                    | grant after a hold acknowledgement                |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue records drained while a hold waits                  | hold not acknowledged within the bound            |
++-----------------------------------------------------------+---------------------------------------------------+
+
+5. Findings and decisions
+=========================
+
+5.1 Records during a replay
+---------------------------
+
+After a local ACK timeout the responder may already hold PSNs that the rewind is about to send again. The
+model found a coalesced ACK that then acknowledged PSNs that had not been sent again. The block returned more
+credits than the QP held, so CREDIT_FREE exceeded 4,096, the oldest unacknowledged PSN passed the live PSN,
+and a WQE could complete while its replay was still reading its payload. An implied sequence error leaves the
+responder ahead in the same way, and a NAK can also name a PSN past the live one.
+
+A timeout rewind and an implied sequence error therefore start a replay, whose horizon is the live PSN before
+the rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
+ends when the oldest unacknowledged PSN reaches the horizon, because only then have all reordered packets
+become duplicates at the responder. During a replay the following rules apply.
+
+- The segmenter sends an issue record for every packet and Read request whose PSN is before the horizon, so
+  the retransmit unit knows the live PSN. It uses the spare issue record kind (value 3).
+- An ACK, NAK or Read response acknowledges no PSN at or past the live PSN. A Read response at or past it is
+  dropped.
+- The acknowledgement window runs at least to the PSN before the horizon.
+
+Outside a replay no record can name a PSN past the live one. Each of these rules was needed (section 4).
+
+5.2 Repeated Read requests
+--------------------------
+
+A Read is cut into several requests when credits are short, so its request boundaries depend on the credits
+free at the time. The model found a reissue after an implied sequence error that reached past the original
+request it repeated. A responder serves a duplicate Read only inside the original request, so the QP would
+time out until its retries ran out. During a replay, a Read request that starts before the horizon asks for
+exactly one response, which always lies inside one original request. The rewind writes the horizon into the
+send state for the segmenter.
+
+A rewind to p inside a Read leaves only the responses before p in its tracking entry, which then ends at p - 1
+with its done flag cleared. The reissue's issue record extends it again, and the tracking list always ends at
+the PSN where the next issue record starts.
+
+5.3 Missing Read responses
+--------------------------
+
+An ACK that passes a missing Read response is an implied sequence error (Design review results, R5). The model
+found that a NAK does the same. A sequence, RNR or fatal NAK for a Send after a Read acknowledged the PSNs
+before it and completed the Read without its last response. Every NAK whose PSN is past the expected response
+of the oldest incomplete Read is therefore handled as an implied sequence error at the expected PSN, and the
+NAK itself has no further effect.
+
+After a timeout rewind, records from the original transmission still arrive and pass the response that the
+repeated request will bring. The model found that each raised a further implied sequence error, so one fault
+cost two retries. The rule of Design review results, C3 (ignore out-of-order responses until the expected one
+arrives) therefore covers ACKs and NAKs as well as Read responses, starts at a timeout rewind as well as at an
+implied sequence error, and ends when the expected response arrives or the replay ends.
+
+5.4 Copies of a sequence NAK
+----------------------------
+
+A network copy of a sequence NAK can arrive after the retransmission it caused has been accepted, and rewinds
+the QP behind the responder again. The responder sends one NAK per gap, so a sequence NAK at the PSN of the
+QP's last sequence NAK rewind, with no acknowledgement since, is a copy and is dropped.
+
+5.5 Retry counts
+----------------
+
+The retry count is reloaded from the QP context whenever an ACK or Read response acknowledges new PSNs. The
+model found that without the reload, losses far apart add up until the QP goes to error. A NAK's implied
+acknowledgement does not reload the count. The RNR retry count is reloaded the same way.
+
+5.6 RNR NAK
+-----------
+
+An RNR NAK rewinds the QP to p at once and blocks it, and the delay's expiry only unblocks it. A QP that
+waited up to 655 ms with its PSNs outstanding would hold their credits for that long and could starve every
+other QP. The rewind also clears the QP's slots, as Design review results, C5 asks. During the wait the QP's
+one deadline is the RNR delay, and no ACK timeout is armed. A copy of the RNR NAK that arrives during the wait
+finds nothing in the window.
+
+5.7 Hold release after a rewind
+-------------------------------
+
+The retransmit unit released its hold in the cycle in which it sent the flush to the prefetch unit. The model
+found the flush waiting one cycle behind another QP's release for the work update channel, while the scheduler
+saw the hold released and the old has-work bit still set. It granted the QP, and the packet paired the rewound
+send state with the old head WQE. The flush from the retransmit unit to the prefetch unit is therefore a
+valid/ready channel whose ready is high only in the cycle in which the prefetch unit applies the flush and
+sends the work update that clears has-work. The retransmit unit releases the hold only after that handshake.
+An error move needs no wait, because it blocks the QP in the same cycle.
+
+5.8 A hold and a grant in the same cycle
+----------------------------------------
+
+The model registers a hold request, so its last picker stage sees the hold one cycle later and a grant made
+in the cycle in which the hold request arrives stands. The hold is then acknowledged after that packet has
+checked in. The model reaches this case, which gives the bounds of section 3.3. The scheduler RTL also
+checks a hold request arriving in its decision cycle and cancels that grant, as the interface specification
+(section 11) states. Both orders keep the QP's ownership, and the model's is the slower one for the bound.
+
+5.9 Error moves from software
+-----------------------------
+
+For a MODIFY to ERROR the registers hold the QP, write the state, block the QP and tell the retransmit unit.
+The retransmit unit then takes its own hold before the error move, so every issue record of the QP is applied
+before the flush starts. Without it an issue record still queued would land on a QP in error and leak a
+tracking entry.
