@@ -94,7 +94,13 @@ module lyr_regs
   // ===========================================================================
 
   reg_word_t                  word;
+  logic                       write;
+  logic      [APB_DATA_W-1:0] wdata;
   logic                       access;
+  logic                       setup_seen;
+  logic                       psel_seen;
+  logic                       fresh;
+  logic                       first;
   logic                       in_map;
   logic                       wr;
   logic                       rd;
@@ -113,21 +119,48 @@ module lyr_regs
   logic                       db_push_ready;
   logic      [APB_DATA_W-1:0] read_data;
 
-  assign word     = paddr[APB_ADDR_W-1:2];
+  // The request is decoded from a copy taken one cycle earlier, so that the
+  // decode and the read mux start at flops rather than at the ports. APB holds
+  // paddr, pwrite and pwdata from the setup phase through the access phase
+  // (a_apb_stable), so the copy is the current request in every access cycle.
+  // It is not reset, so it also follows an access held through reset.
+  always_ff @(posedge clk) begin
+    word  <= paddr[APB_ADDR_W-1:2];
+    write <= pwrite;
+    wdata <= pwdata;
+  end
+
+  // Writes and read data are enabled by first, which comes from flops,
+  // because psel and penable arrive late and would otherwise drive every
+  // writable flop. The cycle after a setup phase is the first access cycle,
+  // and so is the first cycle after reset if psel was high at its end.
+  always_ff @(posedge clk) psel_seen <= psel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen <= 1'b0;
+      fresh      <= 1'b1;
+    end else begin
+      setup_seen <= psel && !penable;
+      fresh      <= 1'b0;
+    end
+  end
+
+  assign first    = setup_seen || (fresh && psel_seen);
   assign access   = psel && penable && !pready;
   assign in_map   = word < REG_END;
-  assign wr       = access && pwrite && in_map;
-  assign rd       = access && !pwrite && in_map;
+  assign wr       = first && write && in_map;
+  assign rd       = access && !write && in_map;
   assign db_hit   = word == REG_DOORBELL;
   assign cmd_hit  = word == REG_QP_CMD;
   assign data_hit = word[REG_WORD_W-1:DATA_SEL_W] == REG_QP_DATA[REG_WORD_W-1:DATA_SEL_W];
   assign cq_hit   = word >= REG_CQ;
 
   // a doorbell write waits in its access phase while the queue is full
-  assign db_stall = wr && db_hit && !db_push_ready;
+  assign db_stall = access && write && in_map && db_hit && !db_push_ready;
   assign complete = access && !db_stall;
-  assign error    = !in_map || (pwrite && cmd_hit && (cmd_busy || !cmd_known));
-  assign db_push  = wr && db_hit && db_push_ready;
+  assign error    = !in_map || (write && cmd_hit && (cmd_busy || !cmd_known));
+  assign db_push  = access && write && in_map && db_hit && db_push_ready;
 
   // pready resets low, so nothing is accepted while the block is in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,7 +171,7 @@ module lyr_regs
     end else begin
       pready  <= complete;
       pslverr <= complete && error;
-      if (complete) prdata <= rd ? read_data : '0;
+      if (first) prdata <= (write || !in_map) ? '0 : read_data;
     end
   end
 
@@ -157,8 +190,8 @@ module lyr_regs
   qpc_t                    data_word;
 
   // intervals past the PSN credits are stored as the longest one
-  assign ackreq_log_in = (pwdata[ACKREQ_LOG_W-1:0] > ACKREQ_LOG_W'(ACKREQ_LOG_MAX))
-      ? ACKREQ_LOG_W'(ACKREQ_LOG_MAX) : pwdata[ACKREQ_LOG_W-1:0];
+  assign ackreq_log_in = (wdata[ACKREQ_LOG_W-1:0] > ACKREQ_LOG_W'(ACKREQ_LOG_MAX))
+      ? ACKREQ_LOG_W'(ACKREQ_LOG_MAX) : wdata[ACKREQ_LOG_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,11 +202,11 @@ module lyr_regs
       ackreq_log <= '0;
     end else if (wr) begin
       unique case (word)
-        REG_CTRL:            enable <= pwdata[0];
-        REG_SRC_MAC_LO:      src_mac[31:0] <= pwdata;
-        REG_SRC_MAC_HI:      src_mac[47:32] <= pwdata[15:0];
-        REG_IP_TTL:          ttl <= pwdata[7:0];
-        REG_TICK_PRESCALE:   prescale <= pwdata[15:0];
+        REG_CTRL:            enable <= wdata[0];
+        REG_SRC_MAC_LO:      src_mac[31:0] <= wdata;
+        REG_SRC_MAC_HI:      src_mac[47:32] <= wdata[15:0];
+        REG_IP_TTL:          ttl <= wdata[7:0];
+        REG_TICK_PRESCALE:   prescale <= wdata[15:0];
         REG_ACKREQ_INTERVAL: ackreq_log <= ackreq_log_in;
         default:             ;
       endcase
@@ -187,7 +220,7 @@ module lyr_regs
       for (int index = 0; index < DATA_WORDS; index++) begin
         if (data_load) qp_data[index] <= data_word[index*APB_DATA_W+:APB_DATA_W];
         else if (wr && data_hit && word[DATA_SEL_W-1:0] == DATA_SEL_W'(index)) begin
-          qp_data[index] <= pwdata;
+          qp_data[index] <= wdata;
         end
       end
     end
@@ -227,7 +260,7 @@ module lyr_regs
   assign int_events[INT_QP_ERROR] = stat_ev.err_valid;
   assign int_events[INT_CMD_DONE] = cmd_done;
 
-  assign int_clear = (wr && word == REG_INT_STATUS) ? pwdata[INT_CAUSES-1:0] : '0;
+  assign int_clear = (wr && word == REG_INT_STATUS) ? wdata[INT_CAUSES-1:0] : '0;
 
   // an event in the cycle of the clearing write stays set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,7 +269,7 @@ module lyr_regs
       int_enable <= '0;
     end else begin
       int_status <= (int_status & ~int_clear) | int_events;
-      if (wr && word == REG_INT_ENABLE) int_enable <= pwdata[INT_CAUSES-1:0];
+      if (wr && word == REG_INT_ENABLE) int_enable <= wdata[INT_CAUSES-1:0];
     end
   end
 
@@ -253,20 +286,20 @@ module lyr_regs
   logic      [    WIDX_W-1:0] cq_pi      [NUM_CQ];
   logic      [    WIDX_W-1:0] cq_ci      [NUM_CQ];
   logic                       cq_phase   [NUM_CQ];
-  logic      [    WIDX_W-1:0] adv_pi;
-  logic      [    WIDX_W-1:0] adv_mask;
-  logic                       adv_wrap;
+  logic      [    NUM_CQ-1:0] cq_last;
 
   assign cq_index = word[CQN_W+CQ_FIELD_W-1:CQ_FIELD_W];
   assign cq_field = cq_field_e'(word[CQ_FIELD_W-1:0]);
 
-  // the phase flips when the producer index wraps to slot 0 of the ring
+  // Each CQ tests its own producer index for the last slot of its ring, so an
+  // advance selects nothing before it. The phase flips when that slot is left.
   always_comb begin
-    adv_pi = cq_pi[cq_adv_cqn] + 1'b1;
-    for (int bit_index = 0; bit_index < WIDX_W; bit_index++) begin
-      adv_mask[bit_index] = CQ_SIZE_W'(bit_index) < cq_log_size[cq_adv_cqn];
+    for (int cq = 0; cq < NUM_CQ; cq++) begin
+      cq_last[cq] = 1'b1;
+      for (int bit_index = 0; bit_index < WIDX_W; bit_index++) begin
+        if (CQ_SIZE_W'(bit_index) < cq_log_size[cq]) cq_last[cq] &= cq_pi[cq][bit_index];
+      end
     end
-    adv_wrap = (adv_pi & adv_mask) == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,23 +312,25 @@ module lyr_regs
         cq_phase[cq]    <= 1'b1;
       end
     end else begin
-      if (cq_adv_valid) begin
-        cq_pi[cq_adv_cqn] <= adv_pi;
-        if (adv_wrap) cq_phase[cq_adv_cqn] <= !cq_phase[cq_adv_cqn];
+      for (int cq = 0; cq < NUM_CQ; cq++) begin
+        if (cq_adv_valid && cq_adv_cqn == CQN_W'(cq)) begin
+          cq_pi[cq] <= cq_pi[cq] + 1'b1;
+          if (cq_last[cq]) cq_phase[cq] <= !cq_phase[cq];
+        end
       end
 
       // a LOG_SIZE write in the same cycle wins over the advance
       if (wr && cq_hit) begin
         unique case (cq_field)
-          CQ_BASE_LO: cq_base[cq_index][31:CQ_BASE_LSB] <= pwdata[31:CQ_BASE_LSB];
-          CQ_BASE_HI: cq_base[cq_index][63:32] <= pwdata;
+          CQ_BASE_LO: cq_base[cq_index][31:CQ_BASE_LSB] <= wdata[31:CQ_BASE_LSB];
+          CQ_BASE_HI: cq_base[cq_index][63:32] <= wdata;
           CQ_LOG_SIZE: begin
-            cq_log_size[cq_index] <= pwdata[CQ_SIZE_W-1:0];
+            cq_log_size[cq_index] <= wdata[CQ_SIZE_W-1:0];
             cq_pi[cq_index]       <= '0;
             cq_ci[cq_index]       <= '0;
             cq_phase[cq_index]    <= 1'b1;
           end
-          CQ_CI:      cq_ci[cq_index] <= pwdata[WIDX_W-1:0];
+          CQ_CI:      cq_ci[cq_index] <= wdata[WIDX_W-1:0];
           default:    ;
         endcase
       end
@@ -315,19 +350,57 @@ module lyr_regs
   // Read data
   // ===========================================================================
 
-  logic [APB_DATA_W-1:0] cq_read;
-  logic [APB_DATA_W-1:0] stats_read;
-  logic [APB_DATA_W-1:0] status;
+  localparam int CQ_FIELDS = int'(CQ_PI) + 1;
+
+  logic      [    NUM_CQ-1:0] cq_hot;
+  logic      [ CQ_FIELDS-1:0] field_hot;
+  logic      [DATA_WORDS-1:0] data_hot;
+  reg_word_t                  next_word;
+  logic      [APB_DATA_W-1:0] cq_value    [CQ_FIELDS];
+  logic      [APB_DATA_W-1:0] cq_read;
+  logic      [APB_DATA_W-1:0] data_read;
+  logic      [APB_DATA_W-1:0] global_read;
+  logic      [APB_DATA_W-1:0] stats_read;
+  logic      [APB_DATA_W-1:0] status;
+
+  // The CQ table and QP_DATA are read through one-hot selects decoded from
+  // paddr with the request copy, so that no address bit fans out across the
+  // wide mux. Each window reads zero when it is not addressed, and the
+  // windows are ORed together.
+  assign next_word = paddr[APB_ADDR_W-1:2];
+
+  always_ff @(posedge clk) begin
+    for (int cq = 0; cq < NUM_CQ; cq++) begin
+      cq_hot[cq] <= next_word >= REG_CQ && next_word[CQN_W+CQ_FIELD_W-1:CQ_FIELD_W] == CQN_W'(cq);
+    end
+    for (int field = 0; field < CQ_FIELDS; field++) begin
+      field_hot[field] <= next_word[CQ_FIELD_W-1:0] == CQ_FIELD_W'(field);
+    end
+    for (int index = 0; index < DATA_WORDS; index++) begin
+      data_hot[index] <= next_word[REG_WORD_W-1:DATA_SEL_W] == REG_QP_DATA[REG_WORD_W-1:DATA_SEL_W]
+          && next_word[DATA_SEL_W-1:0] == DATA_SEL_W'(index);
+    end
+  end
 
   always_comb begin
-    unique case (cq_field)
-      CQ_BASE_LO:  cq_read = {cq_base[cq_index][31:CQ_BASE_LSB], {CQ_BASE_LSB{1'b0}}};
-      CQ_BASE_HI:  cq_read = cq_base[cq_index][63:32];
-      CQ_LOG_SIZE: cq_read = APB_DATA_W'(cq_log_size[cq_index]);
-      CQ_CI:       cq_read = APB_DATA_W'(cq_ci[cq_index]);
-      CQ_PI:       cq_read = APB_DATA_W'({cq_phase[cq_index], cq_pi[cq_index]});
-      default:     cq_read = '0;
-    endcase
+    cq_read = '0;
+    for (int cq = 0; cq < NUM_CQ; cq++) begin
+      cq_value[CQ_BASE_LO]  = {cq_base[cq][31:CQ_BASE_LSB], {CQ_BASE_LSB{1'b0}}};
+      cq_value[CQ_BASE_HI]  = cq_base[cq][63:32];
+      cq_value[CQ_LOG_SIZE] = APB_DATA_W'(cq_log_size[cq]);
+      cq_value[CQ_CI]       = APB_DATA_W'(cq_ci[cq]);
+      cq_value[CQ_PI]       = APB_DATA_W'({cq_phase[cq], cq_pi[cq]});
+      for (int field = 0; field < CQ_FIELDS; field++) begin
+        cq_read |= cq_value[field] & {APB_DATA_W{cq_hot[cq] && field_hot[field]}};
+      end
+    end
+  end
+
+  always_comb begin
+    data_read = '0;
+    for (int index = 0; index < DATA_WORDS; index++) begin
+      data_read |= qp_data[index] & {APB_DATA_W{data_hot[index]}};
+    end
   end
 
   always_comb begin
@@ -338,31 +411,26 @@ module lyr_regs
   end
 
   always_comb begin
-    read_data = '0;
-    if (cq_hit) begin
-      read_data = cq_read;
-    end else if (data_hit) begin
-      read_data = qp_data[word[DATA_SEL_W-1:0]];
-    end else begin
-      unique case (word)
-        REG_ID:              read_data = LYR_ID_VALUE;
-        REG_VERSION:         read_data = LYR_VERSION_VALUE;
-        REG_CTRL:            read_data = APB_DATA_W'(enable);
-        REG_STATUS:          read_data = status;
-        REG_SRC_MAC_LO:      read_data = src_mac[31:0];
-        REG_SRC_MAC_HI:      read_data = APB_DATA_W'(src_mac[47:32]);
-        REG_IP_TTL:          read_data = APB_DATA_W'(ttl);
-        REG_TICK_PRESCALE:   read_data = APB_DATA_W'(prescale);
-        REG_CREDIT_FREE:     read_data = APB_DATA_W'(credit_free);
-        REG_RSP_FREE:        read_data = APB_DATA_W'(rsp_free);
-        REG_INT_STATUS:      read_data = APB_DATA_W'(int_status);
-        REG_INT_ENABLE:      read_data = APB_DATA_W'(int_enable);
-        REG_ACKREQ_INTERVAL: read_data = APB_DATA_W'(ackreq_log);
-        REG_QP_CMD_STATUS:   read_data = APB_DATA_W'(cmd_busy);
-        default:             read_data = stats_read;
-      endcase
-    end
+    unique case (word)
+      REG_ID:              global_read = LYR_ID_VALUE;
+      REG_VERSION:         global_read = LYR_VERSION_VALUE;
+      REG_CTRL:            global_read = APB_DATA_W'(enable);
+      REG_STATUS:          global_read = status;
+      REG_SRC_MAC_LO:      global_read = src_mac[31:0];
+      REG_SRC_MAC_HI:      global_read = APB_DATA_W'(src_mac[47:32]);
+      REG_IP_TTL:          global_read = APB_DATA_W'(ttl);
+      REG_TICK_PRESCALE:   global_read = APB_DATA_W'(prescale);
+      REG_CREDIT_FREE:     global_read = APB_DATA_W'(credit_free);
+      REG_RSP_FREE:        global_read = APB_DATA_W'(rsp_free);
+      REG_INT_STATUS:      global_read = APB_DATA_W'(int_status);
+      REG_INT_ENABLE:      global_read = APB_DATA_W'(int_enable);
+      REG_ACKREQ_INTERVAL: global_read = APB_DATA_W'(ackreq_log);
+      REG_QP_CMD_STATUS:   global_read = APB_DATA_W'(cmd_busy);
+      default:             global_read = '0;
+    endcase
   end
+
+  assign read_data = cq_read | data_read | global_read | stats_read;
 
   // ===========================================================================
   // Statistics
@@ -385,7 +453,7 @@ module lyr_regs
       .rd            (rd),
       .wr            (wr),
       .word          (word),
-      .wdata         (pwdata),
+      .wdata         (wdata),
       .rdata         (stats_read)
   );
 
@@ -398,8 +466,8 @@ module lyr_regs
 
   always_comb begin
     db_in     = '0;
-    db_in.qpn = pwdata[16+:QPN_W];
-    db_in.pi  = pwdata[WIDX_W-1:0];
+    db_in.qpn = wdata[16+:QPN_W];
+    db_in.pi  = wdata[WIDX_W-1:0];
   end
 
   lyr_fifo #(
@@ -424,7 +492,7 @@ module lyr_regs
   qp_cmd_e cmd_code;
   qpc_t    image;
 
-  assign cmd_code  = qp_cmd_e'(pwdata[19:16]);
+  assign cmd_code  = qp_cmd_e'(wdata[19:16]);
   assign cmd_known = cmd_code == QPCMD_WRITE || cmd_code == QPCMD_READ || cmd_code == QPCMD_MODIFY;
   assign cmd_start = wr && cmd_hit && !cmd_busy && cmd_known;
 
@@ -445,8 +513,8 @@ module lyr_regs
       .rst_n          (rst_n),
       .start          (cmd_start),
       .start_cmd      (cmd_code),
-      .start_qpn      (pwdata[QPN_W-1:0]),
-      .start_state    (pwdata[26:24]),
+      .start_qpn      (wdata[QPN_W-1:0]),
+      .start_state    (wdata[26:24]),
       .image          (image),
       .busy           (cmd_busy),
       .done           (cmd_done),
@@ -498,6 +566,15 @@ module lyr_regs
       pwdata
   ))
   else $error("lyr_regs: APB request changed in its access phase");
+  a_read_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cq_hot == NUM_CQ'(cq_hit) << cq_index
+                   && field_hot == CQ_FIELDS'(1) << word[CQ_FIELD_W-1:0]
+                   && data_hot == DATA_WORDS'(data_hit) << word[DATA_SEL_W-1:0])
+  else $error("lyr_regs: read selects differ from the address");
+  a_first_access :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> access)
+  else $error("lyr_regs: no access phase after the setup phase");
   a_pready_single :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
   else $error("lyr_regs: pready held for two cycles");

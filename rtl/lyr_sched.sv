@@ -73,6 +73,9 @@ module lyr_sched
   localparam int WANT_W = 9;
   localparam int GRANT_DEPTH = 2;
   localparam int GRANT_CNT_W = $clog2(GRANT_DEPTH + 1);
+  localparam int PICK_GROUP_W = 32;
+  localparam int PICK_GROUPS = NUM_QP / PICK_GROUP_W;
+  localparam int PICK_LOW_W = $clog2(PICK_GROUP_W);
 
   // weight and round credit of one QP
   typedef struct packed {
@@ -82,6 +85,25 @@ module lyr_sched
   } wrr_entry_t;
 
   localparam int WRR_W = $bits(wrr_entry_t);
+
+  // bit of a QP bitmap at a pick given in decoded form
+  function automatic logic picked_bit(input logic [NUM_QP-1:0] bits,
+                                      input logic [PICK_GROUPS-1:0] group_hot,
+                                      input logic [PICK_GROUP_W-1:0] low_hot);
+    logic [PICK_GROUPS-1:0] hit;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      hit[g] = group_hot[g] && |(bits[g*PICK_GROUP_W+:PICK_GROUP_W] & low_hot);
+    end
+    return |hit;
+  endfunction
+
+  // x - 1 flips the lowest set bit and every bit below it
+  function automatic logic [CRED_W-1:0] decrement(input logic [CRED_W-1:0] value);
+    logic [CRED_W-1:0] below;
+    below = value << 1;
+    for (int step = 1; step < CRED_W; step *= 2) below |= below << step;
+    return value ^ ~below;
+  endfunction
 
   // ===========================================================================
   // Per-QP bitmaps
@@ -122,48 +144,62 @@ module lyr_sched
   // Send picker
   // ===========================================================================
 
-  logic             send_pick_valid;
-  logic [QPN_W-1:0] send_pick_qpn;
-  logic             send_pick_taken;
-  logic             send_pick_ok;
-  logic             grant_packet;
+  logic                    send_pick_valid;
+  logic [       QPN_W-1:0] send_pick_qpn;
+  logic [ PICK_GROUPS-1:0] send_pick_group_hot;
+  logic [PICK_GROUP_W-1:0] send_pick_low_hot;
+  logic                    send_pick_taken;
+  logic [      NUM_QP-1:0] send_pick_hot;
+  logic                    send_pick_eligible;
+  logic                    send_pick_ok;
+  logic                    grant_packet;
 
   lyr_sched_pick #(
-      .WIDTH(NUM_QP)
+      .WIDTH  (NUM_QP),
+      .GROUP_W(PICK_GROUP_W)
   ) u_send_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (eligible),
-      .pick_valid(send_pick_valid),
-      .pick_idx  (send_pick_qpn),
-      .pick_taken(send_pick_taken)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (eligible),
+      .pick_valid    (send_pick_valid),
+      .pick_idx      (send_pick_qpn),
+      .pick_group_hot(send_pick_group_hot),
+      .pick_low_hot  (send_pick_low_hot),
+      .pick_taken    (send_pick_taken)
   );
 
   // ===========================================================================
   // Hold acknowledgements
   // ===========================================================================
 
-  logic             ack_pick_valid;
-  logic [QPN_W-1:0] ack_qpn;
-  logic             ack_pick_taken;
-  logic             ack_rtx_due;
-  logic             ack_regs_due;
-  logic             ack_push;
+  logic                    ack_pick_valid;
+  logic [       QPN_W-1:0] ack_qpn;
+  logic [ PICK_GROUPS-1:0] ack_group_hot;
+  logic [PICK_GROUP_W-1:0] ack_low_hot;
+  logic                    ack_pick_taken;
+  logic                    ack_idle;
+  logic                    ack_rtx_due;
+  logic                    ack_regs_due;
+  logic                    ack_push;
 
   lyr_sched_pick #(
-      .WIDTH(NUM_QP)
+      .WIDTH  (NUM_QP),
+      .GROUP_W(PICK_GROUP_W)
   ) u_ack_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (ack_request),
-      .pick_valid(ack_pick_valid),
-      .pick_idx  (ack_qpn),
-      .pick_taken(ack_pick_taken)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (ack_request),
+      .pick_valid    (ack_pick_valid),
+      .pick_idx      (ack_qpn),
+      .pick_group_hot(ack_group_hot),
+      .pick_low_hot  (ack_low_hot),
+      .pick_taken    (ack_pick_taken)
   );
 
   // A held QP is never granted, so once it is seen idle it stays idle.
-  assign ack_rtx_due  = ack_pick_valid && ack_pending[HOLD_RTX][ack_qpn] && !busy[ack_qpn];
-  assign ack_regs_due = ack_pick_valid && ack_pending[HOLD_REGS][ack_qpn] && !busy[ack_qpn];
+  assign ack_idle = ack_pick_valid && !picked_bit(busy, ack_group_hot, ack_low_hot);
+  assign ack_rtx_due = ack_idle && picked_bit(ack_pending[HOLD_RTX], ack_group_hot, ack_low_hot);
+  assign ack_regs_due = ack_idle && picked_bit(ack_pending[HOLD_REGS], ack_group_hot, ack_low_hot);
 
   // ===========================================================================
   // Grant channel
@@ -219,16 +255,24 @@ module lyr_sched
   logic              cred_pending;
   logic [WANT_W-1:0] cred_want;
   logic [WANT_W-1:0] cred_got;
-  logic [WANT_W-1:0] credit_take;
   logic [CRED_W-1:0] credit_back;
+  logic [CRED_W-1:0] free_returned;
+  logic [CRED_W-1:0] free_after_grant;
+  logic [CRED_W-1:0] free_after_answer;
 
   assign cred_got = ({{(CRED_W - WANT_W) {1'b0}}, cred_want} > free_count) ?
       free_count[WANT_W-1:0] : cred_want;
 
-  // a grant and a credit answer never share a cycle
-  assign credit_take = grant_packet ? WANT_W'(1) : cred_pending ? cred_got : '0;
   assign credit_back = credit_ret_valid ? credit_ret : '0;
   assign credit_free = free_count;
+
+  // The grant decision arrives late from the 1,024-bit pick lookup, so it
+  // only selects between two finished counts. The grant's decrement is written
+  // as logic, because synthesis merges two subtracts of one sum into a single
+  // adder behind the select. A grant and a credit answer never share a cycle.
+  assign free_returned = free_count + credit_back;
+  assign free_after_grant = decrement(free_returned);
+  assign free_after_answer = free_returned - (cred_pending ? CRED_W'(cred_got) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +282,7 @@ module lyr_sched
       cred_rsp_valid <= 1'b0;
       cred_rsp       <= '0;
     end else begin
-      free_count     <= free_count - CRED_W'(credit_take) + credit_back;
+      free_count     <= grant_packet ? free_after_grant : free_after_answer;
       cred_pending   <= cred_req_valid;
       cred_rsp_valid <= cred_pending;
       if (cred_req_valid) cred_want <= cred_req.want;
@@ -253,18 +297,33 @@ module lyr_sched
   logic cfg_pending;
   logic stop_now;
 
-  // A hold or block arriving in this very cycle is not in the bitmaps yet
+  // The pick is checked against the live bitmaps in the cycle that sets busy,
+  // so a hold or block that arrived while it was in the picker cancels it.
+  // Every check uses the decoded pick, which reaches each bitmap bit through
+  // one AND gate instead of a 1,024-way mux on the index.
   always_comb begin
-    stop_now = block_valid && block_set && block_qpn == send_pick_qpn;
-    stop_now |= sched_cfg_valid && sched_cfg.blocked && sched_cfg.qpn == send_pick_qpn;
-    for (int owner = 0; owner < HOLD_OWNERS; owner++) begin
-      stop_now |= hold_valid[owner] && hold[owner].set && hold[owner].qpn == send_pick_qpn;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      send_pick_hot[g*PICK_GROUP_W+:PICK_GROUP_W] = send_pick_low_hot
+          & {PICK_GROUP_W{send_pick_group_hot[g]}};
     end
   end
 
-  // The pick is checked against the live bitmaps in the cycle that sets busy,
-  // so a hold or block that arrived while it was in the picker cancels it.
-  assign send_pick_ok = send_pick_valid && eligible[send_pick_qpn] && !stop_now;
+  assign send_pick_eligible = |(eligible & send_pick_hot);
+
+  function automatic logic is_send_pick(input logic [QPN_W-1:0] qpn);
+    return send_pick_group_hot[qpn[QPN_W-1:PICK_LOW_W]] && send_pick_low_hot[qpn[PICK_LOW_W-1:0]];
+  endfunction
+
+  // a hold or block arriving in this very cycle is not in the bitmaps yet
+  always_comb begin
+    stop_now = block_valid && block_set && is_send_pick(block_qpn);
+    stop_now |= sched_cfg_valid && sched_cfg.blocked && is_send_pick(sched_cfg.qpn);
+    for (int owner = 0; owner < HOLD_OWNERS; owner++) begin
+      stop_now |= hold_valid[owner] && hold[owner].set && is_send_pick(hold[owner].qpn);
+    end
+  end
+
+  assign send_pick_ok = send_pick_valid && send_pick_eligible && !stop_now;
 
   assign grant_packet = send_pick_ok && glb_cfg.enable && free_count != '0 && !cred_pending
       && !cfg_pending && grant_in_ready && !ack_push;
@@ -276,6 +335,8 @@ module lyr_sched
   // ===========================================================================
 
   logic       [ ROUND_W-1:0] round;
+  logic                      lookup_valid;
+  logic       [   QPN_W-1:0] lookup_qpn;
   logic                      wb_valid;
   logic       [   QPN_W-1:0] wb_qpn;
   wrr_entry_t                wb_entry;
@@ -290,13 +351,17 @@ module lyr_sched
   logic       [   QPN_W-1:0] wrr_waddr;
   wrr_entry_t                wrr_wdata;
 
+  // The entry is read in the cycle after the grant, from a flop, to keep the
+  // RAM address pins off the pick index. Spent is then set two cycles after
+  // the grant, still before the QP's next grant decision, which comes at
+  // least three cycles after it.
   lyr_ram_1r1w #(
       .DEPTH(NUM_QP),
       .WIDTH(WRR_W)
   ) u_wrr_ram (
       .clk  (clk),
-      .re   (grant_packet),
-      .raddr(send_pick_qpn),
+      .re   (lookup_valid),
+      .raddr(lookup_qpn),
       .rdata(wrr_rdata),
       .we   (wrr_we),
       .waddr(wrr_waddr),
@@ -323,16 +388,20 @@ module lyr_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round       <= '0;
-      wb_valid    <= 1'b0;
-      wb_qpn      <= '0;
-      cfg_pending <= 1'b0;
-      cfg_qpn     <= '0;
-      cfg_weight  <= '0;
+      round        <= '0;
+      lookup_valid <= 1'b0;
+      lookup_qpn   <= '0;
+      wb_valid     <= 1'b0;
+      wb_qpn       <= '0;
+      cfg_pending  <= 1'b0;
+      cfg_qpn      <= '0;
+      cfg_weight   <= '0;
     end else begin
       if (round_end) round <= round + 1'b1;
-      wb_valid <= grant_packet;
-      if (grant_packet) wb_qpn <= send_pick_qpn;
+      lookup_valid <= grant_packet;
+      if (grant_packet) lookup_qpn <= send_pick_qpn;
+      wb_valid <= lookup_valid;
+      if (lookup_valid) wb_qpn <= lookup_qpn;
       if (sched_cfg_valid && sched_cfg.weight_wr) begin
         cfg_pending <= 1'b1;
         cfg_qpn     <= sched_cfg.qpn;
@@ -347,19 +416,25 @@ module lyr_sched
   // Fetch picker
   // ===========================================================================
 
-  logic             fetch_pick_valid;
-  logic [QPN_W-1:0] fetch_pick_qpn;
-  logic             fetch_fire;
+  logic                    fetch_pick_valid;
+  logic [       QPN_W-1:0] fetch_pick_qpn;
+  logic                    fetch_fire;
+
+  logic [ PICK_GROUPS-1:0] fetch_group_hot_unused;
+  logic [PICK_GROUP_W-1:0] fetch_low_hot_unused;
 
   lyr_sched_pick #(
-      .WIDTH(NUM_QP)
+      .WIDTH  (NUM_QP),
+      .GROUP_W(PICK_GROUP_W)
   ) u_fetch_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (fetch_needed),
-      .pick_valid(fetch_pick_valid),
-      .pick_idx  (fetch_pick_qpn),
-      .pick_taken(fetch_req_ready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (fetch_needed),
+      .pick_valid    (fetch_pick_valid),
+      .pick_idx      (fetch_pick_qpn),
+      .pick_group_hot(fetch_group_hot_unused),
+      .pick_low_hot  (fetch_low_hot_unused),
+      .pick_taken    (fetch_req_ready)
   );
 
   assign fetch_req_valid = fetch_pick_valid;
@@ -392,7 +467,7 @@ module lyr_sched
       if (work_upd_valid) has_work[work_upd.qpn] <= work_upd.has_work;
       if (sched_cfg_valid && sched_cfg.weight_wr) has_work[sched_cfg.qpn] <= 1'b0;
 
-      if (grant_packet) busy[send_pick_qpn] <= 1'b1;
+      if (grant_packet) busy <= busy | send_pick_hot;
       if (checkin_valid) busy[checkin_qpn] <= 1'b0;
       if (work_upd_valid && work_upd.clear_busy) busy[work_upd.qpn] <= 1'b0;
 
@@ -426,7 +501,7 @@ module lyr_sched
 
   // Enable has no wake input, so eligible QPs keep the clock on while it is low.
   assign active = ((|eligible || send_pick_valid) && free_count != '0) || |fetch_needed
-      || fetch_pick_valid || |ack_request || ack_pick_valid || round_end || wb_valid
+      || fetch_pick_valid || |ack_request || ack_pick_valid || round_end || lookup_valid || wb_valid
       || cfg_pending || cred_pending || cred_rsp_valid || regs_hold_ack_valid || grant_valid;
 
   // ===========================================================================
@@ -434,6 +509,10 @@ module lyr_sched
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [WANT_W-1:0] credit_take;
+
+  assign credit_take = grant_packet ? WANT_W'(1) : cred_pending ? cred_got : '0;
+
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    grant_valid && !grant_ready |=> grant_valid && $stable(
@@ -503,10 +582,11 @@ module lyr_sched
   else $error("lyr_sched: weight write lost");
   a_wrr_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant_packet && wrr_we |-> send_pick_qpn != wrr_waddr)
+                   lookup_valid && wrr_we |-> lookup_qpn != wrr_waddr)
   else $error("lyr_sched: weight read and write of one QP in one cycle");
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !grant_packet && !wrr_we)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !active |-> !grant_packet && !lookup_valid && !wrr_we)
   else $error("lyr_sched: RAM or grant activity while idle");
 `endif
 

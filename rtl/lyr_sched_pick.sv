@@ -5,19 +5,21 @@
 module lyr_sched_pick #(
     parameter  int WIDTH   = 1024,
     parameter  int GROUP_W = 32,
-    localparam int IDX_W   = $clog2(WIDTH)
+    localparam int IDX_W   = $clog2(WIDTH),
+    localparam int GROUPS  = WIDTH / GROUP_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [WIDTH-1:0] request,
 
-    output logic             pick_valid,
-    output logic [IDX_W-1:0] pick_idx,
-    input  logic             pick_taken
+    output logic               pick_valid,
+    output logic [  IDX_W-1:0] pick_idx,
+    output logic [ GROUPS-1:0] pick_group_hot,
+    output logic [GROUP_W-1:0] pick_low_hot,
+    input  logic               pick_taken
 );
 
-  localparam int GROUPS = WIDTH / GROUP_W;
   localparam int GRP_W = $clog2(GROUPS);
   localparam int LOW_W = $clog2(GROUP_W);
 
@@ -25,54 +27,78 @@ module lyr_sched_pick #(
   // Helpers
   // ===========================================================================
 
-  function automatic logic [LOW_W-1:0] first_low(input logic [GROUP_W-1:0] bits);
-    first_low = '0;
-    for (int i = GROUP_W - 1; i >= 0; i--) begin
-      if (bits[i]) first_low = LOW_W'(i);
+  // Lowest set bit, found by a tree that halves the field at each level, so
+  // the depth stays at log2 of the width even where synthesis trades speed
+  // for area.
+  function automatic logic [LOW_W:0] first_low(input logic [GROUP_W-1:0] bits);
+    logic [GROUP_W-1:0] found;
+    logic [  LOW_W-1:0] index [GROUP_W];
+    found = bits;
+    for (int i = 0; i < GROUP_W; i++) index[i] = '0;
+    for (int level = 0; level < LOW_W; level++) begin
+      for (int node = 0; node < (GROUP_W >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | LOW_W'(1 << level);
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
+    return {found[0], index[0]};
   endfunction
 
-  function automatic logic [GRP_W-1:0] first_group(input logic [GROUPS-1:0] bits);
-    first_group = '0;
-    for (int i = GROUPS - 1; i >= 0; i--) begin
-      if (bits[i]) first_group = GRP_W'(i);
+  function automatic logic [GRP_W:0] first_group(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] found;
+    logic [ GRP_W-1:0] index [GROUPS];
+    found = bits;
+    for (int i = 0; i < GROUPS; i++) index[i] = '0;
+    for (int level = 0; level < GRP_W; level++) begin
+      for (int node = 0; node < (GROUPS >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | GRP_W'(1 << level);
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
+    return {found[0], index[0]};
   endfunction
 
   // bits strictly above position low
   function automatic logic [GROUP_W-1:0] above(input logic [LOW_W-1:0] low);
-    above = {GROUP_W{1'b1}} << low;
-    above = above << 1;
+    for (int i = 0; i < GROUP_W; i++) above[i] = LOW_W'(i) > low;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] groups_above(input logic [GRP_W-1:0] group);
+    for (int g = 0; g < GROUPS; g++) groups_above[g] = GRP_W'(g) > group;
   endfunction
 
   // ===========================================================================
   // Stage 1: group select
   // ===========================================================================
 
-  logic [ IDX_W-1:0] pointer;
+  // round-robin pointer, the last index picked
   logic [ GRP_W-1:0] ptr_group;
   logic [ LOW_W-1:0] ptr_low;
   logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0] group_after;
-  logic              after_found;
+  logic              own_after;
+  logic [   GRP_W:0] later_first;
+  logic [   GRP_W:0] any_first;
+  logic [ GRP_W-1:0] next_group;
 
   logic              s1_valid;
   logic [ GRP_W-1:0] s1_group;
   logic              s1_upper;
   logic [ LOW_W-1:0] s1_low;
 
-  assign ptr_group = pointer[IDX_W-1:LOW_W];
-  assign ptr_low   = pointer[LOW_W-1:0];
-
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = |request[g*GROUP_W+:GROUP_W];
-      if (GRP_W'(g) == ptr_group) group_after[g] = |(request[g*GROUP_W+:GROUP_W] & above(ptr_low));
-      else group_after[g] = (GRP_W'(g) > ptr_group) && group_any[g];
-    end
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |request[g*GROUP_W+:GROUP_W];
   end
 
-  assign after_found = |group_after;
+  assign own_after   = |(request[ptr_group*GROUP_W+:GROUP_W] & above(ptr_low));
+
+  assign later_first = first_group(group_any & groups_above(ptr_group));
+  assign any_first   = first_group(group_any);
+
+  always_comb begin
+    if (own_after) next_group = ptr_group;
+    else if (later_first[GRP_W]) next_group = later_first[GRP_W-1:0];
+    else next_group = any_first[GRP_W-1:0];
+  end
 
   // refreshed every cycle so that a stalled stage 2 sees current requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,10 +108,10 @@ module lyr_sched_pick #(
       s1_upper <= 1'b0;
       s1_low   <= '0;
     end else begin
-      s1_valid <= |group_any;
-      if (|group_any) begin
-        s1_group <= after_found ? first_group(group_after) : first_group(group_any);
-        s1_upper <= after_found && first_group(group_after) == ptr_group;
+      s1_valid <= any_first[GRP_W];
+      if (any_first[GRP_W]) begin
+        s1_group <= next_group;
+        s1_upper <= own_after;
         s1_low   <= ptr_low;
       end
     end
@@ -96,6 +122,7 @@ module lyr_sched_pick #(
   // ===========================================================================
 
   logic [GROUP_W-1:0] s2_word;
+  logic [    LOW_W:0] s2_first;
   logic               s2_load;
   logic               s2_found;
 
@@ -104,25 +131,38 @@ module lyr_sched_pick #(
   always_comb begin
     s2_word = request[s1_group*GROUP_W+:GROUP_W];
     if (s1_upper) s2_word &= above(s1_low);
-    if (pick_valid && pick_idx[IDX_W-1:LOW_W] == s1_group) begin
-      s2_word[pick_idx[LOW_W-1:0]] = 1'b0;
+    if (pick_valid && pick_idx[IDX_W-1:LOW_W] == s1_group) s2_word &= ~pick_low_hot;
+  end
+
+  assign s2_first = first_low(s2_word);
+  assign s2_found = s1_valid && s2_first[LOW_W];
+  assign s2_load  = !pick_valid || pick_taken;
+
+  // The pick is loaded whether or not one was found, so that its enable
+  // carries only the late pick_taken and not the search. The pointer keeps
+  // the last real pick, and starts at the last index so that the first pick
+  // is the lowest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid     <= 1'b0;
+      pick_idx       <= '1;
+      pick_group_hot <= {1'b1, {(GROUPS - 1) {1'b0}}};
+      pick_low_hot   <= {1'b1, {(GROUP_W - 1) {1'b0}}};
+    end else if (s2_load) begin
+      pick_valid     <= s2_found;
+      pick_idx       <= {s1_group, s2_first[LOW_W-1:0]};
+      pick_group_hot <= GROUPS'(1) << s1_group;
+      pick_low_hot   <= GROUP_W'(1) << s2_first[LOW_W-1:0];
     end
   end
 
-  assign s2_found = s1_valid && |s2_word;
-  assign s2_load  = !pick_valid || pick_taken;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid <= 1'b0;
-      pick_idx   <= '0;
-      pointer    <= {IDX_W{1'b1}};
-    end else if (s2_load) begin
-      pick_valid <= s2_found;
-      if (s2_found) begin
-        pick_idx <= {s1_group, first_low(s2_word)};
-        pointer  <= {s1_group, first_low(s2_word)};
-      end
+      ptr_group <= '1;
+      ptr_low   <= '1;
+    end else if (s2_load && s2_found) begin
+      ptr_group <= s1_group;
+      ptr_low   <= s2_first[LOW_W-1:0];
     end
   end
 
@@ -144,15 +184,22 @@ module lyr_sched_pick #(
   else $error("lyr_sched_pick: pick changed before it was taken");
   a_pick_requested :
   assert property (@(posedge clk) disable iff (!rst_n) s2_load && s2_found |-> request[{
-    s1_group, first_low(s2_word)
+    s1_group, s2_first[LOW_W-1:0]
   }])
   else $error("lyr_sched_pick: picked an index that is not requested");
   a_pick_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_load && s2_found && pick_valid |-> {s1_group, first_low(
-      s2_word
-  )} != pick_idx)
+                   s2_load && s2_found && pick_valid |-> {s1_group, s2_first[LOW_W-1:0]} != pick_idx)
   else $error("lyr_sched_pick: the leaving index was picked again");
+  a_pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_found |-> (s2_word & ((GROUP_W'(1) << s2_first[LOW_W-1:0]) - 1'b1)) == '0)
+  else $error("lyr_sched_pick: a lower requested index was passed over");
+  a_pick_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_group_hot == GROUPS'(1) << pick_idx[IDX_W-1:LOW_W]
+                   && pick_low_hot == GROUP_W'(1) << pick_idx[LOW_W-1:0])
+  else $error("lyr_sched_pick: decoded pick differs from its index");
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from regs_header import header_values, pack, package_layouts, unpack
 from regs_map import (
     MAP_END,
@@ -576,6 +576,57 @@ async def test_reset_first_access(dut):
 
 
 @cocotb.test()
+async def test_access_through_reset(dut):
+    """An access whose setup or access phase is held through reset completes with one wait
+    state: a read returns the register, a write takes effect and a doorbell is queued once."""
+    cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
+    quiet_inputs(dut)
+    fabric = Fabric(dut, random.Random(12))
+    fabric.db_ready_rate = 1.0
+    apb = Apb(dut)
+    cases = (
+        ("access", 0x0018, 0x33),
+        ("setup", 0x0018, 0x44),
+        ("access", 0x0030, (5 << 16) | 7),
+        ("setup", 0x0030, (6 << 16) | 9),
+        ("access", 0x0018, None),
+        ("setup", 0x0000, None),
+    )
+    for phase, address, data in cases:
+        dut.rst_n.value = 0
+        dut.psel.value = 1
+        dut.penable.value = int(phase == "access")
+        dut.pwrite.value = int(data is not None)
+        dut.paddr.value = address
+        dut.pwdata.value = data or 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.pready.value), "pready during reset"
+        await RisingEdge(dut.clk)
+        events = len(fabric.events)
+        dut.rst_n.value = 1
+        dut.penable.value = 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        where = f"{phase} phase at {address:#x} held through reset"
+        assert int(dut.pready.value) and not int(dut.pslverr.value), where
+        if data is None:
+            expected = GLOBALS["ID"][2] if address == 0 else 0x40
+            assert int(dut.prdata.value) == expected, f"{where}: read {int(dut.prdata.value):#x}"
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        await RisingEdge(dut.clk)
+        if address == 0x0030:
+            await ClockCycles(dut.clk, 10)
+            doorbells = [event for event in fabric.events[events:] if event[0] == "db"]
+            assert doorbells == [("db", data >> 16, data & 0xFFFF)], f"{where}: doorbells {doorbells}"
+        elif data is not None:
+            assert await apb.read(address) == data, where
+
+
+@cocotb.test()
 async def test_map(dut):
     """Every header offset through APB: reset value, write mask, W1C,
     write-only, reserved addresses and PSLVERR."""
@@ -854,6 +905,66 @@ async def test_cq_table(dut):
     await apb.write(CQ_BASE + 32 * 3 + 8, 5)
     assert await apb.read(CQ_BASE + 32 * 3 + 0x10) == 0x10000
     assert await apb.read(CQ_BASE + 32 * 3 + 0xC) == 0
+
+
+@cocotb.test()
+async def test_cq_wrap_sizes(dut):
+    """The phase wraps at the reset size, follows every LOG_SIZE rewrite, and a LOG_SIZE
+    write meeting an advance of the same CQ wins with its new size."""
+    apb, fabric = await start(dut, 5)
+    cq, other = 9, 10
+    pi_address = CQ_BASE + CQ_STRIDE * cq + 0x10
+
+    async def advance(cqn, count):
+        for _ in range(count):
+            await pulse(dut, cq_adv_valid=1, cq_adv_cqn=cqn)
+
+    async def expect(cqn, phase, pi):
+        dut.cq_sel.value = cqn
+        await ReadOnly()
+        state = unpack(struct("cq_state_t"), int(dut.cq_state.value))
+        assert (state["phase"], state["pi"]) == (phase, pi), f"CQ {cqn} shows {state}, expected {phase} {pi}"
+        await RisingEdge(dut.clk)
+        assert await apb.read(CQ_BASE + CQ_STRIDE * cqn + 0x10) == (phase << 16) | pi
+
+    # size at reset, with no LOG_SIZE write
+    assert await apb.read(CQ_BASE + CQ_STRIDE * cq + 8) == 4
+    await advance(cq, 15)
+    await expect(cq, 1, 15)
+    await advance(cq, 1)
+    await expect(cq, 0, 16)
+    await advance(cq, 16)
+    await expect(cq, 1, 32)
+
+    # a larger size, then a rewrite back to the smallest
+    await apb.write(CQ_BASE + CQ_STRIDE * cq + 8, 6)
+    assert await apb.read(pi_address) == 0x10000
+    await advance(cq, 63)
+    await expect(cq, 1, 63)
+    await advance(cq, 1)
+    await expect(cq, 0, 64)
+    await advance(cq, 10)
+
+    # LOG_SIZE write in the cycle of an advance of the same CQ, and of another one
+    for advanced in (cq, other):
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = 1
+        dut.paddr.value = CQ_BASE + CQ_STRIDE * cq + 8
+        dut.pwdata.value = 4
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        await pulse(dut, cq_adv_valid=1, cq_adv_cqn=advanced)
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        await expect(cq, 1, 0)
+        if advanced == other:
+            await expect(other, 1, 1)
+    await advance(cq, 15)
+    await expect(cq, 1, 15)
+    await advance(cq, 1)
+    await expect(cq, 0, 16)
 
 
 # -----------------------------------------------------------------------------

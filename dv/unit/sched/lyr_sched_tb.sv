@@ -129,7 +129,7 @@ module lyr_sched_tb
       .credit_free        (credit_free)
   );
 
-  assign wrr_ram_enable = u_sched.grant_packet | u_sched.wrr_we;
+  assign wrr_ram_enable = u_sched.lookup_valid | u_sched.wrr_we;
   assign grant_taken    = u_sched.grant_packet;
 
 endmodule
