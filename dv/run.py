@@ -8,6 +8,7 @@ import ast
 import fnmatch
 import multiprocessing
 import os
+import re
 import sys
 import time
 import traceback
@@ -42,6 +43,14 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 TIMESCALE = ("1ns", "1ps")
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 1800
+
+# An assertion in the design stops the simulator and fails every test left in the module.
+# Those tests are run again in a fresh simulator, at most this many times per module.
+RESTARTS = 3
+STOPPED = "simulation ended prematurely"
+
+# Test modules that run longest, started first
+LONG_MODULES = ("test_acks", "test_reads", "test_random", "test_perf", "test_responses", "test_aligner")
 
 
 @dataclass
@@ -241,8 +250,6 @@ def test_job(target, module_path, options):
     module = module_path.stem
     test_dir = target.build_dir if target.kind == "unit" else target.build_dir / module
     test_dir.mkdir(parents=True, exist_ok=True)
-    results = test_dir / "results.xml"
-    log_file = test_dir / "sim.log"
     sys.path[:] = [str(module_path.parent), str(DV)] + [
         entry for entry in sys.path if not entry.startswith(str(DV))
     ]
@@ -250,11 +257,50 @@ def test_job(target, module_path, options):
     # The simulator never exits on its own if a test hangs without a timer
     os.environ["SIM_CMD_PREFIX"] = f"timeout --signal=KILL {options['timeout']}"
 
+    prefix = f"unit/{target.name}::" if target.kind == "unit" else f"tests/{module}::"
+    outcomes = []
+    names = None
+    for attempt in range(RESTARTS + 1):
+        suffix = f"_{attempt}" if attempt else ""
+        results = test_dir / f"results{suffix}.xml"
+        log_file = test_dir / f"sim{suffix}.log"
+        sim_error = simulate(target, module, test_dir, results, log_file, names, options)
+        elapsed = time.monotonic() - started
+        found = parse_results(results, prefix, module_path, options["testcase"] if names is None else names)
+        log_name = log_file.relative_to(REPO)
+        stop = first_error(log_file)
+        culprit = next((k for k, o in enumerate(found) if o.status == "fail" and STOPPED in o.message), None)
+        if sim_error and culprit is not None:
+            found[culprit].message = f"{stop or sim_error} (log {log_name})"
+            outcomes.extend(found[:culprit + 1])
+            names = [o.test_id[len(prefix):] for o in found[culprit + 1:]]
+            if names:
+                continue
+            break
+        outcomes.extend(found)
+        if not found or sim_error:
+            message = sim_error or "no results file"
+            if stop:
+                message += f", {stop}"
+            outcomes.append(Outcome(f"{prefix}<simulation>", "fail", f"{message} (log {log_name})", elapsed))
+        break
+    else:
+        for name in names:
+            outcomes.append(Outcome(f"{prefix}{name}", "fail", "did not run, the simulator stopped too often"))
+    return outcomes
+
+
+def simulate(target, module, test_dir, results, log_file, names, options):
+    """One simulator run of a test module, or of the named tests of it. Returns an error text."""
     seed = options["seed"]
     extra_env = {"PYTHONDONTWRITEBYTECODE": "1"}
     if options["full"]:
         extra_env["LYR_TEST_SIZE"] = "full"
-    sim_error = ""
+    selection = {"testcase": options["testcase"]}
+    if names is not None:
+        selection = {"test_filter": r"\.(" + "|".join(re.escape(name) for name in names) + r")(/.*)?$"}
+    if results.is_file():
+        results.unlink()
     try:
         make_runner().test(
             test_module=module,
@@ -266,25 +312,15 @@ def test_job(target, module_path, options):
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
             extra_env=extra_env,
-            testcase=options["testcase"],
             waves=options["waves"],
             log_file=log_file,
+            **selection,
         )
     except SystemExit as error:
-        sim_error = f"simulator exit code {error.code}"
+        return f"simulator exit code {error.code}"
     except BaseException as error:
-        sim_error = f"{type(error).__name__}: {error}"
-    elapsed = time.monotonic() - started
-    prefix = f"unit/{target.name}::" if target.kind == "unit" else f"tests/{module}::"
-    outcomes = parse_results(results, prefix, module_path, options["testcase"])
-    log_name = log_file.relative_to(REPO)
-    if not outcomes or sim_error:
-        message = sim_error or "no results file"
-        stop = first_error(log_file)
-        if stop:
-            message += f", {stop}"
-        outcomes.append(Outcome(f"{prefix}<simulation>", "fail", f"{message} (log {log_name})", elapsed))
-    return outcomes
+        return f"{type(error).__name__}: {error}"
+    return ""
 
 
 def first_error(log_file):
@@ -298,7 +334,7 @@ def first_error(log_file):
     return ""
 
 
-def parse_results(results, prefix, module_path, testcase):
+def parse_results(results, prefix, module_path, wanted):
     outcomes = []
     seen = set()
     if results.is_file():
@@ -309,7 +345,7 @@ def parse_results(results, prefix, module_path, testcase):
         for case in root.iter("testcase"):
             name = case.get("name", "")
             test_id = f"{prefix}{name}"
-            seen.add(name.split("/")[0])
+            seen.update((name, name.split("/")[0]))
             seconds = float(case.get("time", 0) or 0)
             failure = case.find("failure")
             if failure is None:
@@ -322,9 +358,10 @@ def parse_results(results, prefix, module_path, testcase):
             else:
                 outcomes.append(Outcome(test_id, "pass", "", seconds))
 
-    # Tests that never reported, because the simulation stopped early
-    if outcomes and not testcase:
-        for name in declared_tests(module_path):
+    # Tests that never reported, because the simulation stopped early. A name given with -k
+    # may be a pattern, so it is not checked.
+    if outcomes and not isinstance(wanted, str):
+        for name in declared_tests(module_path) if wanted is None else wanted:
             if name not in seen:
                 outcomes.append(Outcome(f"{prefix}{name}", "fail", "did not run"))
     return outcomes
@@ -340,12 +377,17 @@ def run_targets(targets, options):
     outcomes = []
     with ProcessPoolExecutor(max_workers=options["jobs"], mp_context=context) as pool:
         pending = {}
+        waiting = []
         for target in targets:
-            if target.modules:
+            if not target.modules:
+                print(f"NOTE  {target.label}: no test modules")
+            elif target.kind == "top" or not any(other.kind == "top" for other in targets):
                 pending[pool.submit(build_job, target, options)] = ("build", target, None)
             else:
-                print(f"NOTE  {target.label}: no test modules")
+                waiting.append(target)
 
+        # Unit builds start once the top-level build is done, because that build is on the
+        # critical path and takes four times as long when it shares the machine with them
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
@@ -362,11 +404,22 @@ def run_targets(targets, options):
                         ok, message, seconds = result
                     if ok:
                         print(f"BUILT {target.label} ({seconds:.0f} s)", flush=True)
-                        for path in target.modules:
-                            pending[pool.submit(test_job, target, path, options)] = ("test", target, path)
                     else:
                         print(f"FAIL  {target.label} build: {message}", flush=True)
                         outcomes.append(Outcome(f"{target.label}::<build>", "fail", message, seconds))
+                    modules = target.modules if ok else []
+
+                    # long test modules, then the unit builds, then the rest
+                    for path in modules:
+                        if path.stem in LONG_MODULES:
+                            pending[pool.submit(test_job, target, path, options)] = ("test", target, path)
+                    if target.kind == "top":
+                        for other in waiting:
+                            pending[pool.submit(build_job, other, options)] = ("build", other, None)
+                        waiting = []
+                    for path in modules:
+                        if path.stem not in LONG_MODULES:
+                            pending[pool.submit(test_job, target, path, options)] = ("test", target, path)
                 else:
                     if result is None:
                         result = [Outcome(f"{target.label}/{module_path.stem}::<simulation>", "fail", error_text)]
@@ -450,7 +503,7 @@ def main():
     else:
         if arguments.names:
             parser.error("'all' takes no names")
-        targets = [unit_target(name) for name in all_units()] + [top_target([])]
+        targets = [top_target([])] + [unit_target(name) for name in all_units()]
 
     options = {
         "jobs": max(1, arguments.jobs),

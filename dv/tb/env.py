@@ -83,6 +83,7 @@ class CqState:
     ci: int = 0
     phase: int = 1
     ci_written: int = 0
+    manual_ci: bool = False     # the test writes CI itself
 
     @property
     def size(self):
@@ -129,6 +130,7 @@ class Env:
         self.baseline = None
         self.recovery_events = 0
         self.frames_at_reset = 0
+        self.completions_at_reset = 0
         self.expect_idle_credits = True
         self.progress_cycle = 0
         self._tasks = []
@@ -198,6 +200,7 @@ class Env:
         self.responder.qp_configs.clear()
         self.baseline = None
         self.frames_at_reset = len(self.captured)
+        self.completions_at_reset = self.completions
         self.dut.rst_n.value = 1
         await ClockCycles(self.dut.clk, 4)
         self.progress_cycle = self.cycle()
@@ -213,10 +216,18 @@ class Env:
         self.peer.start()
         self._tasks = [cocotb.start_soon(self._poll_cqs())]
 
-    def _stop_processes(self):
+    def stop_polling(self):
+        """Stop the CQ poller, whose CI writes are APB traffic."""
         for task in self._tasks:
             task.cancel()
         self._tasks = []
+
+    def resume_polling(self):
+        if not self._tasks:
+            self._tasks = [cocotb.start_soon(self._poll_cqs())]
+
+    def _stop_processes(self):
+        self.stop_polling()
         self.host.stop()
         self.monitor.stop()
         self.records.stop()
@@ -262,6 +273,11 @@ class Env:
             self.checker.fault(f"record {pending.record} not accepted within {budget} cycles")
             raise AssertionError(self.checker.faults[0]) from None
         return pending.accept_cycle
+
+    async def frame_bytes(self):
+        """CNT_BYTES, low word first because that read captures the high word."""
+        low = await self.read(L.REG_CNT_BYTES_LO)
+        return low | (await self.read(L.REG_CNT_BYTES_HI)) << 32
 
     async def counters(self):
         return {
@@ -351,9 +367,14 @@ class Env:
         if wqe.opcode == L.WQE_READ:
             return b""
         if wqe.inline is not None:
-            return bytes(wqe.inline[:wqe.length])
+            return bytes(wqe.inline[:wqe.message_length])
         data = b"".join(self.host.read(sge.addr, sge.length) for sge in wqe.sges)
-        assert len(data) == wqe.length, "SGE lengths must add up to the message length"
+
+        # a short SGE list reads on past the end of its last SGE
+        if len(data) < wqe.length and wqe.sges:
+            last = wqe.sges[-1]
+            data = data[:len(data) - last.length] + self.host.read(last.addr, wqe.length - len(data) + last.length)
+        assert len(data) == wqe.length, "SGE lengths must not add up to more than the message length"
         return data
 
     def send_wqe(self, length, sges=None, inline=False, solicited=False, opcode=L.WQE_SEND, pieces=1, offset=0):
@@ -511,7 +532,7 @@ class Env:
             if cq.ci % cq.size == 0:
                 cq.phase ^= 1
             taken += 1
-        if (cq.ci - cq.ci_written) & 0xFFFF >= max(1, cq.size // 4):
+        if not cq.manual_ci and (cq.ci - cq.ci_written) & 0xFFFF >= max(1, cq.size // 4):
             cq.ci_written = cq.ci
             await self.write(L.cq_register(cq.cqn, L.CQ_CI), cq.ci)
 
@@ -590,11 +611,29 @@ class Env:
     async def finish(self, name=None, dissect_capture=True, quiet=False):
         """Final checks on counters and the capture. Raises if any check failed."""
         await ClockCycles(self.dut.clk, 32)
+
+        # write responses and CQEs still in flight
+        for _ in range(100):
+            if self.host.write_port.b_channel.idle():
+                break
+            await ClockCycles(self.dut.clk, 20)
+        for cq in self.cqs.values():
+            await self._drain_cq(cq)
+
         counters = await self.counters()
         frames_seen = len(self.captured)
         since_reset = frames_seen - self.frames_at_reset
         if counters["frames"] != since_reset:
             self.checker.fault(f"CNT_FRAMES reads {counters['frames']}, {since_reset} frames were captured")
+        frame_bytes = await self.frame_bytes()
+        captured_bytes = sum(len(frame) for frame in self.captured[self.frames_at_reset:])
+        if frame_bytes != captured_bytes:
+            self.checker.fault(f"CNT_BYTES reads {frame_bytes}, {captured_bytes} frame bytes were captured")
+        written = await self.read(L.REG_CNT_CMPL)
+        if written != self.completions - self.completions_at_reset:
+            self.checker.fault(
+                f"CNT_CMPL reads {written}, {self.completions - self.completions_at_reset} completions were found"
+            )
         if self.baseline is not None:
             packets = frames_seen - self.baseline["captured"]
             accesses = (counters["qpc"] - self.baseline["qpc"]) & 0xFFFFFFFF

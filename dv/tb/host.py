@@ -6,7 +6,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus, AxiRamWrite
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWMonitor, AxiRSource, AxiWMonitor
 from cocotbext.axi.sparse_memory import SparseMemory
@@ -54,6 +54,8 @@ class ReadTiming:
     interleave: bool = False     # beats of different IDs may interleave
     ar_backpressure: float = 0.0
     r_gaps: float = 0.0
+    write_backpressure: float = 0.0   # AW and W ready low
+    b_delay: int = 0                  # longest hold of a write response, in cycles
 
 
 @dataclass
@@ -72,6 +74,14 @@ def random_pauses(probability, rng):
         yield rng.random() < probability
 
 
+def random_holds(longest, rng):
+    """Pauses of 1 to longest cycles, each followed by one open cycle."""
+    while True:
+        for _ in range(rng.randrange(1, longest + 1)):
+            yield True
+        yield False
+
+
 class HostMemory:
     """Host memory behind the AXI master port.
 
@@ -83,6 +93,7 @@ class HostMemory:
     def __init__(self, dut, clock, reset, checker, cycle, rng, timing=None):
         self.dut = dut
         self.clock = clock
+        self.reset = reset
         self.checker = checker
         self.cycle = cycle
         self.rng = rng
@@ -113,6 +124,7 @@ class HostMemory:
         self.observers = []
         self._tasks = []
         self.apply_timing(self.timing)
+        cocotb.start_soon(self._follow_reset())
 
     # memory access
 
@@ -138,6 +150,15 @@ class HostMemory:
             self.r_source.set_pause_generator(random_pauses(timing.r_gaps, self.rng))
         else:
             self.r_source.clear_pause_generator()
+        for channel in (self.write_port.aw_channel, self.write_port.w_channel):
+            if timing.write_backpressure:
+                channel.set_pause_generator(random_pauses(timing.write_backpressure, self.rng))
+            else:
+                channel.clear_pause_generator()
+        if timing.b_delay:
+            self.write_port.b_channel.set_pause_generator(random_holds(timing.b_delay, self.rng))
+        else:
+            self.write_port.b_channel.clear_pause_generator()
 
     # processes
 
@@ -154,6 +175,20 @@ class HostMemory:
         self._tasks = []
         self.pending.clear()
         self.outstanding_payload = 0
+
+        # The channel models keep their queues through a reset, so a beat queued before it
+        # would be driven after it. Outstanding transactions are reset with the block.
+        for channel in (self.ar_sink, self.r_source, self.aw_monitor, self.w_monitor):
+            channel.clear()
+
+    async def _follow_reset(self):
+        while True:
+            await FallingEdge(self.reset)
+            running = bool(self._tasks)
+            self.stop()
+            await RisingEdge(self.reset)
+            if running:
+                self.start()
 
     async def _accept_reads(self):
         while True:

@@ -8,28 +8,44 @@ from dataclasses import dataclass, field
 # Registers
 # -----------------------------------------------------------------------------
 
-REG_ID             = 0x0000
-REG_VERSION        = 0x0004
-REG_CTRL           = 0x0008
-REG_STATUS         = 0x000C
-REG_SRC_MAC_LO     = 0x0010
-REG_SRC_MAC_HI     = 0x0014
-REG_IP_TTL         = 0x0018
-REG_TICK_PRESCALE  = 0x001C
-REG_CREDIT_FREE    = 0x0020
-REG_RSP_FREE       = 0x0024
-REG_INT_STATUS     = 0x0028
-REG_INT_ENABLE     = 0x002C
-REG_DOORBELL       = 0x0030
-REG_QP_CMD         = 0x0040
-REG_QP_CMD_STATUS  = 0x0044
-REG_QP_DATA        = 0x0080
-REG_CNT_FRAMES     = 0x0100
-REG_CNT_QPC_ACCESS = 0x0104
-REG_CNT_REC_DROP   = 0x0108
-REG_CQ_BASE        = 0x1000
-REG_CQ_STRIDE      = 32
-REG_LIMIT          = 0x1400
+REG_ID                    = 0x0000
+REG_VERSION               = 0x0004
+REG_CTRL                  = 0x0008
+REG_STATUS                = 0x000C
+REG_SRC_MAC_LO            = 0x0010
+REG_SRC_MAC_HI            = 0x0014
+REG_IP_TTL                = 0x0018
+REG_TICK_PRESCALE         = 0x001C
+REG_CREDIT_FREE           = 0x0020
+REG_RSP_FREE              = 0x0024
+REG_INT_STATUS            = 0x0028
+REG_INT_ENABLE            = 0x002C
+REG_DOORBELL              = 0x0030
+REG_ACKREQ_INTERVAL       = 0x0034
+REG_QP_CMD                = 0x0040
+REG_QP_CMD_STATUS         = 0x0044
+REG_QP_DATA               = 0x0080
+REG_ERR_BASE              = 0x00C0
+REG_ERR_STRIDE            = 8
+REG_CNT_FRAMES            = 0x0100
+REG_CNT_QPC_ACCESS        = 0x0104
+REG_CNT_REC_DROP          = 0x0108
+REG_CNT_ACK_DROP_WINDOW   = 0x010C
+REG_CNT_ACK_DROP_STATE    = 0x0110
+REG_CNT_CMPL              = 0x0114
+REG_CNT_RETX              = 0x0118
+REG_CNT_TIMEOUT           = 0x011C
+REG_CNT_RNR_WAIT          = 0x0120
+REG_CNT_NAK_SEQ           = 0x0124
+REG_CNT_NAK_RNR           = 0x0128
+REG_CNT_NAK_REMOTE_ACCESS = 0x012C
+REG_CNT_NAK_INVALID_REQ   = 0x0130
+REG_CNT_NAK_REMOTE_OP     = 0x0134
+REG_CNT_BYTES_LO          = 0x0138
+REG_CNT_BYTES_HI          = 0x013C
+REG_CQ_BASE               = 0x1000
+REG_CQ_STRIDE             = 32
+REG_LIMIT                 = 0x1400
 
 CQ_BASE_LO  = 0x0
 CQ_BASE_HI  = 0x4
@@ -39,6 +55,23 @@ CQ_PI       = 0x10
 
 ID_VALUE      = 0x4C595254
 VERSION_VALUE = 0x00010000
+
+STATUS_CQ_STALL    = 0x1
+STATUS_QP_CMD_BUSY = 0x2
+STATUS_DB_FULL     = 0x4
+
+INT_CQ_STALL = 0x01
+INT_REC_DROP = 0x02
+INT_ACK_DROP = 0x04
+INT_NAK      = 0x08
+INT_TIMEOUT  = 0x10
+INT_QP_ERROR = 0x20
+INT_CMD_DONE = 0x40
+INT_ALL      = 0x7F
+
+ACKREQ_LOG2_MAX = 12
+ERR_FIRST       = 1
+ERR_LAST        = 6
 
 QP_CMD_WRITE  = 1
 QP_CMD_READ   = 2
@@ -53,6 +86,14 @@ PSN_MOD     = 1 << 24
 
 def cq_register(cqn, offset):
     return REG_CQ_BASE + REG_CQ_STRIDE * cqn + offset
+
+
+def err_qp_register(status):
+    return REG_ERR_BASE + REG_ERR_STRIDE * status
+
+
+def err_psn_register(status):
+    return REG_ERR_BASE + REG_ERR_STRIDE * status + 4
 
 
 # -----------------------------------------------------------------------------
@@ -177,6 +218,7 @@ WQE_DATA   = 32
 SGE_BYTES  = 16
 MAX_SGES   = 14
 MAX_INLINE = 224
+MAX_SLOTS  = 4
 
 
 @dataclass
@@ -198,6 +240,7 @@ class Wqe:
     slot_count: int = 0
     wr_id: int = 0
     extra_flags: int = 0
+    slot_byte: int = None       # byte 2 as written, when it is not the slot count itself
 
     def slots_needed(self):
         if self.inline is not None:
@@ -208,7 +251,16 @@ class Wqe:
 
     @property
     def slots(self):
+        if self.slot_byte is not None:
+            return min(max(self.slot_byte, 1), MAX_SLOTS)
         return self.slot_count or self.slots_needed()
+
+    @property
+    def message_length(self):
+        """The length the block sends: an inline length above 224 is taken as 224."""
+        if self.inline is not None:
+            return min(self.length, MAX_INLINE)
+        return self.length
 
     def encode(self):
         flags = self.extra_flags
@@ -221,7 +273,7 @@ class Wqe:
         data = bytearray(WQE_SLOT * slots)
         data[0] = self.opcode & 0xFF
         data[1] = flags
-        data[2] = self.slot_count if self.slot_count else slots
+        data[2] = slots if self.slot_byte is None else self.slot_byte
         data[3] = sge_count
         data[4:8] = self.length.to_bytes(4, "little")
         data[8:16] = self.wr_id.to_bytes(8, "little")

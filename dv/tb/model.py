@@ -153,6 +153,12 @@ class Packet:
 class GlobalConfig:
     src_mac: int = 0x02_00_00_00_00_AA
     ttl: int = 64
+    ackreq_log2: int = 0
+
+    def ackreq_inside(self, psn):
+        """AckReq inside a message: the low LOG2 bits of the PSN are all ones, two bits when LOG2 is 0."""
+        mask = (1 << (self.ackreq_log2 or 2)) - 1
+        return psn & mask == mask
 
 
 def build_frame(packet, qp, glb):
@@ -278,7 +284,7 @@ class RequesterModel:
         mtu = qp.config.mtu
         wqe = head.wqe
         if head.kind == "read":
-            remaining = wqe.length - qp.offset
+            remaining = wqe.message_length - qp.offset
             responses = min(packet_count(remaining, mtu), MAX_READ_RESPONSES)
             length = remaining if responses == packet_count(remaining, mtu) else responses * mtu
             return Packet(
@@ -290,21 +296,21 @@ class RequesterModel:
                 qpn=qpn,
                 wqe_idx=head.index,
             )
-        count = packet_count(wqe.length, mtu)
+        count = packet_count(wqe.message_length, mtu)
         index = qp.offset // mtu
         payload = head.payload[qp.offset:qp.offset + mtu]
         opcode = opcode_for(head.kind, index, count)
         last = index == count - 1
         reth = None
         if head.kind == "write" and index == 0:
-            reth = (wqe.remote_addr, wqe.rkey, wqe.length)
+            reth = (wqe.remote_addr, wqe.rkey, wqe.message_length)
         return Packet(
             opcode=opcode,
             psn=qp.next_psn,
             dest_qpn=qp.config.dest_qpn,
             payload=payload,
             se=head.kind == "send" and last and wqe.solicited,
-            ackreq=last or (qp.next_psn & 3) == 3,
+            ackreq=last or self.glb.ackreq_inside(qp.next_psn),
             reth=reth,
             qpn=qpn,
             wqe_idx=head.index,
@@ -329,7 +335,7 @@ class RequesterModel:
         if expected.opcode == OP_READ_REQUEST and packet.opcode == OP_READ_REQUEST and packet.reth:
             want = expected.reth[2]
             got = packet.reth[2]
-            remaining = head.wqe.length - qp.offset
+            remaining = head.wqe.message_length - qp.offset
             allowed = got == want
             if not self.strict_reads and got < remaining and got % mtu == 0 and 0 < got // mtu:
                 allowed = True
@@ -360,13 +366,13 @@ class RequesterModel:
             first = qp.next_psn
             qp.next_psn = psn_add(qp.next_psn, responses)
             qp.offset += length
-            done = qp.offset >= head.wqe.length
+            done = qp.offset >= head.wqe.message_length
             self._note_request(qpn, head, first, psn_add(first, responses - 1), True, done, responses)
         else:
             first = qp.next_psn
             qp.next_psn = psn_add(qp.next_psn, 1)
             qp.offset += len(expected.payload)
-            done = qp.offset >= head.wqe.length
+            done = qp.offset >= head.wqe.message_length
             self._note_request(qpn, head, first, first, False, done, 1)
         if done:
             qp.head = None

@@ -59,6 +59,7 @@ class RecordPort:
         self.queue = deque()
         self.wake = Event()
         self.accepted = 0
+        self.refused_cycles = 0
         self.listeners = []
         self._task = None
         dut.s_axis_rec_tvalid.value = 0
@@ -110,6 +111,8 @@ class RecordPort:
                 current = None
                 if not self.queue:
                     dut.s_axis_rec_tvalid.value = 0
+            else:
+                self.refused_cycles += 1
 
 
 # -----------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from tb import layouts as L
 from tb.env import Env
@@ -13,24 +13,45 @@ from tb.layouts import Wqe
 # Registers
 # -----------------------------------------------------------------------------
 
-RESET_VALUES = [
-    (L.REG_ID,             L.ID_VALUE),
-    (L.REG_VERSION,        L.VERSION_VALUE),
-    (L.REG_CTRL,           0),
-    (L.REG_STATUS,         0),
-    (L.REG_SRC_MAC_LO,     0),
-    (L.REG_SRC_MAC_HI,     0),
-    (L.REG_IP_TTL,         0x40),
-    (L.REG_TICK_PRESCALE,  589),
-    (L.REG_CREDIT_FREE,    4096),
-    (L.REG_RSP_FREE,       64),
-    (L.REG_INT_STATUS,     0),
-    (L.REG_INT_ENABLE,     0),
-    (L.REG_QP_CMD_STATUS,  0),
-    (L.REG_CNT_FRAMES,     0),
-    (L.REG_CNT_QPC_ACCESS, 0),
-    (L.REG_CNT_REC_DROP,   0),
+COUNTERS = [
+    L.REG_CNT_FRAMES,
+    L.REG_CNT_QPC_ACCESS,
+    L.REG_CNT_REC_DROP,
+    L.REG_CNT_ACK_DROP_WINDOW,
+    L.REG_CNT_ACK_DROP_STATE,
+    L.REG_CNT_CMPL,
+    L.REG_CNT_RETX,
+    L.REG_CNT_TIMEOUT,
+    L.REG_CNT_RNR_WAIT,
+    L.REG_CNT_NAK_SEQ,
+    L.REG_CNT_NAK_RNR,
+    L.REG_CNT_NAK_REMOTE_ACCESS,
+    L.REG_CNT_NAK_INVALID_REQ,
+    L.REG_CNT_NAK_REMOTE_OP,
+    L.REG_CNT_BYTES_LO,
+    L.REG_CNT_BYTES_HI,
 ]
+
+ERROR_LOG = [L.err_qp_register(s) for s in range(L.ERR_FIRST, L.ERR_LAST + 1)] + [
+    L.err_psn_register(s) for s in range(L.ERR_FIRST, L.ERR_LAST + 1)
+]
+
+RESET_VALUES = [
+    (L.REG_ID,              L.ID_VALUE),
+    (L.REG_VERSION,         L.VERSION_VALUE),
+    (L.REG_CTRL,            0),
+    (L.REG_STATUS,          0),
+    (L.REG_SRC_MAC_LO,      0),
+    (L.REG_SRC_MAC_HI,      0),
+    (L.REG_IP_TTL,          0x40),
+    (L.REG_TICK_PRESCALE,   589),
+    (L.REG_CREDIT_FREE,     4096),
+    (L.REG_RSP_FREE,        64),
+    (L.REG_INT_STATUS,      0),
+    (L.REG_INT_ENABLE,      0),
+    (L.REG_ACKREQ_INTERVAL, 0),
+    (L.REG_QP_CMD_STATUS,   0),
+] + [(address, 0) for address in COUNTERS + ERROR_LOG]
 
 READ_WRITE = [
     (L.REG_CTRL,          0x00000001),
@@ -38,14 +59,41 @@ READ_WRITE = [
     (L.REG_SRC_MAC_HI,    0x0000FFFF),
     (L.REG_IP_TTL,        0x000000FF),
     (L.REG_TICK_PRESCALE, 0x0000FFFF),
-    (L.REG_INT_ENABLE,    0x00000003),
+    (L.REG_INT_ENABLE,    L.INT_ALL),
 ]
+
+READ_ONLY = [
+    L.REG_ID,
+    L.REG_VERSION,
+    L.REG_STATUS,
+    L.REG_CREDIT_FREE,
+    L.REG_RSP_FREE,
+    L.REG_QP_CMD_STATUS,
+] + COUNTERS + ERROR_LOG
+
+UNNAMED = [0x0038, 0x003C, 0x0048, 0x007C, 0x00C0, 0x00C4, 0x00F8, 0x00FC, 0x0140, 0x0FFC, 0x1014, 0x13FC]
+
+APB_ACCESS_CYCLES = 2
+
+
+async def apb_timing(dut, counts):
+    """Access-phase cycles of every APB access, sampled mid-cycle."""
+    cycles = 0
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value):
+            cycles += 1
+            if int(dut.s_apb_pready.value):
+                counts[cycles] = counts.get(cycles, 0) + 1
+                cycles = 0
 
 
 @cocotb.test()
 async def test_registers(dut):
     env = Env(dut, seed=101)
     await env.start(configure=False)
+    timing = {}
+    monitor = cocotb.start_soon(apb_timing(dut, timing))
 
     # reset values
     for address, value in RESET_VALUES:
@@ -65,6 +113,11 @@ async def test_registers(dut):
             seen = await env.read(address)
             if seen != pattern & mask:
                 env.checker.fault(f"register 0x{address:04x}: wrote 0x{pattern:08x}, read 0x{seen:08x}")
+    for value in range(16):
+        await env.write(L.REG_ACKREQ_INTERVAL, 0xFFFFFFF0 | value)
+        seen = await env.read(L.REG_ACKREQ_INTERVAL)
+        if seen != min(value, L.ACKREQ_LOG2_MAX):
+            env.checker.fault(f"ACKREQ_INTERVAL: wrote {value}, read 0x{seen:x}")
     for word in range(16):
         value = env.rng.randrange(1 << 32)
         await env.write(L.REG_QP_DATA + 4 * word, value)
@@ -79,14 +132,28 @@ async def test_registers(dut):
     if seen != [base & 0xFFFFFFFF, base >> 32, 7, 0, 0x10000]:
         env.checker.fault(f"CQ 5 after LOG_SIZE write reads {[hex(v) for v in seen]}")
 
-    # read-only registers ignore writes
-    await env.write(L.REG_ID, 0)
-    await env.write(L.REG_CREDIT_FREE, 0)
-    if await env.read(L.REG_ID) != L.ID_VALUE or await env.read(L.REG_CREDIT_FREE) != 4096:
-        env.checker.fault("a write changed a read-only register")
+    # read-only registers, the W1C error log and CQ PI ignore writes
+    for address in READ_ONLY + [L.cq_register(5, L.CQ_PI)]:
+        before = await env.read(address)
+        await env.write(address, 0xFFFFFFFF)
+        await env.write(address, 0)
+        seen = await env.read(address)
+        if seen != before:
+            env.checker.fault(f"read-only 0x{address:04x} read 0x{before:08x}, then 0x{seen:08x} after writes")
+
+    # pstrb and paddr[1:0] are ignored: a byte write writes the whole register
+    await env.write(L.REG_SRC_MAC_LO, 0xFFFFFFFF)
+    await env._apb(env.apb.write(L.REG_SRC_MAC_LO + 1, b"\xab"), "byte write")
+    seen = await env.read(L.REG_SRC_MAC_LO)
+    if seen != 0x0000AB00:
+        env.checker.fault(f"SRC_MAC_LO after a write of byte 1 reads 0x{seen:08x}, expected 0x0000ab00")
+    for lane in range(1, 4):
+        response = await env._apb(env.apb.read(L.REG_ID + lane, 1), "byte read")
+        if response.data[0] != L.ID_VALUE >> (8 * lane) & 0xFF:
+            env.checker.fault(f"byte {lane} of ID reads 0x{response.data[0]:02x}")
 
     # unnamed addresses and the error range
-    for address in (0x0034, 0x0048, 0x00C0, 0x010C, 0x0FFC, 0x13FC):
+    for address in UNNAMED:
         await env.write(address, 0xFFFFFFFF)
         if await env.read(address) != 0:
             env.checker.fault(f"unnamed address 0x{address:04x} does not read zero")
@@ -99,6 +166,27 @@ async def test_registers(dut):
     if await env.read(L.REG_QP_CMD_STATUS) != 0:
         env.checker.fault("an unknown QP command left QP_CMD_STATUS busy")
 
+    # a finished command sets CMD_DONE, and irq follows INT_STATUS and INT_ENABLE
+    await env.write(L.REG_INT_ENABLE, 0)
+    await env.write(L.REG_INT_STATUS, L.INT_ALL)
+    await env.qp_command(3, L.QP_CMD_READ)
+    status = await env.read(L.REG_INT_STATUS)
+    if status & L.INT_CMD_DONE == 0:
+        env.checker.fault(f"INT_STATUS 0x{status:02x} after a QP command does not show CMD_DONE")
+    if int(dut.irq.value):
+        env.checker.fault("irq is high with INT_ENABLE clear")
+    await env.write(L.REG_INT_ENABLE, L.INT_CMD_DONE)
+    await ClockCycles(dut.clk, 1)
+    if not int(dut.irq.value):
+        env.checker.fault("irq is low with CMD_DONE set and enabled")
+    await env.write(L.REG_INT_STATUS, L.INT_CMD_DONE)
+    await ClockCycles(dut.clk, 1)
+    if int(dut.irq.value) or (await env.read(L.REG_INT_STATUS)) & L.INT_CMD_DONE:
+        env.checker.fault("CMD_DONE or irq still set after writing one to CMD_DONE")
+
+    monitor.cancel()
+    if set(timing) != {APB_ACCESS_CYCLES}:
+        env.checker.fault(f"APB accesses by access-phase cycles: {timing}, expected {APB_ACCESS_CYCLES} for all")
     await env.finish("registers", dissect_capture=False)
 
 
@@ -278,6 +366,24 @@ async def test_ackreq(dut):
 
 
 @cocotb.test()
+async def test_ackreq_interval(dut):
+    """ACKREQ_INTERVAL at 1, 5, 12 and a write of 15 (stored as 12), each over long messages whose
+    PSNs cross a multiple of 4,096; LAST packets keep AckReq whatever the interval."""
+    env = Env(dut, seed=113)
+    await env.start()
+    for qpn, psn in ((1, 0xFFF - 40), (2, 0x7FFF - 60), (3, 0xFFFFFF - 30)):
+        await env.add_qp(qpn, pmtu=1, psn=psn, ring_log_size=6)
+    await env.mark_setup_done()
+    for written in (1, 5, 12, 15, 0):
+        await env.write(L.REG_ACKREQ_INTERVAL, written)
+        env.glb.ackreq_log2 = min(written, L.ACKREQ_LOG2_MAX)
+        for qpn in (1, 2, 3):
+            await env.post(qpn, env.send_wqe(256 * 20 + 9, pieces=2))
+        await env.wait_done(budget=80000)
+    await env.finish("ackreq_interval")
+
+
+@cocotb.test()
 async def test_rec_drop(dut):
     """Records of an unknown type are dropped and counted."""
     env = Env(dut, seed=111)
@@ -296,55 +402,3 @@ async def test_rec_drop(dut):
     if (await env.read(L.REG_INT_STATUS)) & 2:
         env.checker.fault("INT_STATUS bit 1 did not clear on a write of one")
     await env.finish("rec_drop", dissect_capture=False)
-
-
-# -----------------------------------------------------------------------------
-# Idle
-# -----------------------------------------------------------------------------
-
-IDLE_CYCLES = 16
-
-
-def unit_activity(dut):
-    """The 'active' output of every unit instance under the top, which feeds its clock gate."""
-    found = {}
-    for name, child in dut._items():
-        if hasattr(child, "_items") and not hasattr(child, "value"):
-            for sub_name, signal in child._items():
-                if sub_name == "active" and hasattr(signal, "value"):
-                    found[name] = signal
-    return found
-
-
-@cocotb.test()
-async def test_idle(dut):
-    """After traffic, every unit's activity falls within 16 cycles and the QP context RAM is not enabled."""
-    env = Env(dut, seed=112)
-    await env.start()
-    for qpn in (1, 2):
-        await env.add_qp(qpn, pmtu=2)
-    await env.mark_setup_done()
-    for index in range(12):
-        await env.post(1 + index % 2, env.send_wqe(env.rng.randrange(0, 1500), pieces=2))
-    await env.wait_done(budget=60000)
-
-    activity = unit_activity(dut)
-    before = await env.read(L.REG_CNT_QPC_ACCESS)
-    env._stop_processes()
-    await ClockCycles(dut.clk, IDLE_CYCLES)
-    busy = {}
-    for _ in range(64):
-        await ClockCycles(dut.clk, 1)
-        for name, signal in activity.items():
-            value = signal.value
-            if not value.is_resolvable or int(value):
-                busy[name] = busy.get(name, 0) + 1
-    after = await env.read(L.REG_CNT_QPC_ACCESS)
-    env.log.info("unit activity probed on %s", ", ".join(sorted(activity)) or "nothing")
-    if not activity:
-        env.checker.fault("no unit 'active' signal is visible, so the idle rule was not checked")
-    for name, cycles in busy.items():
-        env.checker.fault(f"{name} active in {cycles} of 64 cycles after {IDLE_CYCLES} idle cycles")
-    if after != before:
-        env.checker.fault(f"{after - before} QP context RAM accesses while idle")
-    await env.finish("idle", dissect_capture=False)

@@ -32,27 +32,30 @@ def random_wqe(env, mtu):
 @cocotb.test()
 @cocotb.parametrize(seed=SEEDS)
 async def test_random_traffic(dut, seed):
+    # every seed has backpressure on every port, only its amount is drawn
     rng = random.Random(seed * 7919)
     timing = ReadTiming(
         latency=rng.randrange(10, 300),
-        jitter=rng.randrange(0, 200),
-        reorder=rng.choice(["random", "none", "reverse"]),
+        jitter=rng.randrange(20, 200),
+        reorder=rng.choice(["random", "reverse"]),
         interleave=rng.random() < 0.5,
-        ar_backpressure=rng.choice([0.0, 0.2, 0.5]),
-        r_gaps=rng.choice([0.0, 0.2, 0.5]),
+        ar_backpressure=rng.choice([0.2, 0.5]),
+        r_gaps=rng.choice([0.2, 0.5]),
+        write_backpressure=rng.choice([0.2, 0.5]),
+        b_delay=rng.randrange(4, 64),
     )
     env = Env(
         dut,
         seed=seed,
-        mac=rng.choice(["ready", "random", "100g"]),
+        mac=rng.choice(["random", "100g"]),
         mac_pause=rng.choice([0.1, 0.5, 0.8]),
         timing=timing,
-        record_gap=rng.choice([0.0, 0.3, 0.6]),
+        record_gap=rng.choice([0.3, 0.6]),
         peer_delay=rng.randrange(1, 400),
         coalesce=rng.choice([1, 1, 4, 16]),
     )
-    env.log.info("seed %d: %s, MAC %s, record gaps %.1f, peer delay %d, coalesce %d", seed, timing,
-                 env.mac_mode, env.record_gap, env.peer_delay, env.coalesce)
+    env.log.info("seed %d: %s, MAC %s (pause %.1f), record gaps %.1f, peer delay %d, coalesce %d", seed, timing,
+                 env.mac_mode, env.mac_pause, env.record_gap, env.peer_delay, env.coalesce)
     await env.start()
 
     qpns = env.rng.sample(range(1024), env.rng.randrange(2, 12))
@@ -95,4 +98,6 @@ async def test_random_traffic(dut, seed):
         await env.doorbell(qpn)
     await task
     await env.wait_done(budget=3_000_000)
+    env.log.info("record port: %d records, tready low in %d offered cycles", env.records.accepted,
+                 env.records.refused_cycles)
     await env.finish(f"random_{seed}")
