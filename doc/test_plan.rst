@@ -71,6 +71,18 @@ The directed tests and what each covers are listed in the following table. Tests
 | ``tests/test_reset::*``                     | ports in reset, block reset in mid-traffic, access in the   |
 |                                             | first cycle after reset                                     |
 +---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_basic::test_registers``        | register map, reset values, masks, PSLVERR, interrupts      |
++---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_basic::test_ackreq_interval``  | AckReq interval register                                    |
++---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_rules::*``                     | slot count and inline clamps, short SGE lists, CQ sizes     |
+|                                             | 2^4 and 2^15, the build command rule                        |
++---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_idle::*``                      | idle target after each kind of traffic                      |
++---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_recovery::*``                  | sequence error NAK inside Writes and Reads, across the PSN  |
+|                                             | wrap and the ring wrap, zero-length retransmit, random loss |
++---------------------------------------------+-------------------------------------------------------------+
 
 3. Random tests
 ===============
@@ -82,24 +94,22 @@ backpressure.
 4. Planned recovery tests
 =========================
 
-The recovery cases below are part of the plan. Each is listed with its state in the README's known issues
-until it runs.
+The recovery cases below are part of the plan and wait for the recovery steps that are not built yet (the
+interface specification, section 10.1). The counterexamples of the protocol models (Protocol models of
+go-back-N recovery, section 4) join this list as top-level tests when those steps are built.
 
 +------------------------------------------------------------+----------------------------------------------+
 | Case                                                       | Expected                                     |
 +============================================================+==============================================+
-| NAK inside a multi-packet Write, also a 1 MB Write on one  | wire PSNs restart exactly at the NAKed PSN,  |
-| QP while 200 others stream                                 | payload re-read, one completion per WQE      |
+| NAK inside a 1 MB Write on one QP while 200 others stream  | wire PSNs restart exactly at the NAKed PSN,  |
+| (a 16 KB Write beside 8 streaming QPs runs in              | payload re-read, one completion per WQE      |
+| ``tests/test_recovery``)                                   |                                              |
 +------------------------------------------------------------+----------------------------------------------+
-| NAK inside a multi-packet Read, lost Read response         | Read reissued from the missing PSN with the  |
-|                                                            | address and length adjusted                  |
+| lost Read response (a NAK inside a Read runs in            | Read reissued from the missing PSN with the  |
+| ``tests/test_recovery``)                                   | address and length adjusted                  |
 +------------------------------------------------------------+----------------------------------------------+
 | one lost response inside a long Read with stale responses  | exactly one retry spent                      |
 | still arriving                                             |                                              |
-+------------------------------------------------------------+----------------------------------------------+
-| PSN wrap at 2^24 during a retransmit                       | contiguity modulo 2^24 across the rewind     |
-+------------------------------------------------------------+----------------------------------------------+
-| zero-length Send retransmitted                             | one ONLY packet again, one completion        |
 +------------------------------------------------------------+----------------------------------------------+
 | QP forced to error mid-message, WQEs posted before and     | acknowledged WQEs SUCCESS, cause WQE its     |
 | after                                                      | status, the rest FLUSHED, each exactly once  |
