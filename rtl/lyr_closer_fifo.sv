@@ -70,52 +70,77 @@ module lyr_closer_fifo
   logic [PTR_W:0] wr_ptr;
   logic [PTR_W:0] rd_ptr;
   logic [PTR_W:0] frame_start;
-  logic [PTR_W:0] fill;
-  logic [PTR_W:0] discard_beats;
+  logic [PTR_W:0] open_beats;
   logic           write;
   logic           discard;
 
-  assign write         = wr_valid & ~wr_drop;
-  assign discard       = wr_valid & wr_drop;
-  assign fill          = wr_ptr - rd_ptr;
-  assign discard_beats = wr_ptr - frame_start + 1'b1;
+  assign write   = wr_valid & ~wr_drop;
+  assign discard = wr_valid & wr_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr      <= '0;
       frame_start <= '0;
+      open_beats  <= '0;
     end else if (discard) begin
-      wr_ptr <= frame_start;
+      wr_ptr     <= frame_start;
+      open_beats <= '0;
     end else if (write) begin
-      wr_ptr <= wr_ptr + 1'b1;
+      wr_ptr     <= wr_ptr + 1'b1;
+      open_beats <= wr_first ? (PTR_W + 1)'(1) : open_beats + 1'b1;
       if (wr_first) frame_start <= wr_ptr;
     end
   end
 
   // ===========================================================================
-  // Credits
+  // Credits and fill
   // ===========================================================================
 
   // Beats are counted from the merge until they are read from the RAM, and
   // frames until the reader starts them, so the pipeline never overruns.
+  // Reservations, reads and starts are decided late in their cycle, so each
+  // is held in a flop and reaches its count a cycle later. The true counts
+  // add the held events back in.
+  logic                   beat_pending;
+  logic                   frame_pending;
+  logic                   read_pending;
+  logic                   start_pending;
   logic [     FILL_W-1:0] reserved;
+  logic [     FILL_W-1:0] reserved_now;
   logic [FRAME_CNT_W-1:0] frames;
+  logic [FRAME_CNT_W-1:0] frames_now;
+  logic [        PTR_W:0] fill;
+  logic [        PTR_W:0] fill_now;
   logic                   start;
   logic                   read;
 
+  assign reserved_now = reserved + FILL_W'(beat_pending) - FILL_W'(read_pending);
+  assign frames_now   = frames + FRAME_CNT_W'(frame_pending) - FRAME_CNT_W'(start_pending);
+  assign fill_now     = fill - (PTR_W + 1)'(read_pending);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= '0;
-      frames   <= '0;
+      beat_pending  <= 1'b0;
+      frame_pending <= 1'b0;
+      read_pending  <= 1'b0;
+      start_pending <= 1'b0;
+      reserved      <= '0;
+      frames        <= '0;
+      fill          <= '0;
     end else begin
-      reserved <= reserved + FILL_W'(reserve_beat) - FILL_W'(read)
-                - (discard ? FILL_W'(discard_beats) : '0);
-      frames <= frames + FRAME_CNT_W'(reserve_frame) - FRAME_CNT_W'(start) - FRAME_CNT_W'(discard);
+      beat_pending  <= reserve_beat;
+      frame_pending <= reserve_frame;
+      read_pending  <= read;
+      start_pending <= start;
+      // a drop also returns the reservation of its own beat
+      reserved      <= reserved_now - (discard ? FILL_W'(open_beats) + 1'b1 : '0);
+      frames        <= frames_now - FRAME_CNT_W'(discard);
+      fill          <= fill_now + (PTR_W + 1)'(write) - (discard ? open_beats : '0);
     end
   end
 
-  assign beat_room  = reserved < FILL_W'(DEPTH);
-  assign frame_room = frames < FRAME_CNT_W'(FRAMES);
+  assign beat_room  = reserved_now < FILL_W'(DEPTH);
+  assign frame_room = frames_now < FRAME_CNT_W'(FRAMES);
 
   // ===========================================================================
   // Frame RAM and frame list
@@ -128,6 +153,7 @@ module lyr_closer_fifo
   logic        [FRAME_CNT_W-1:0] info_count;
   logic                          info_valid;
   logic                          info_ready;
+  logic                          info_take;
 
   assign wr_beat = '{last: wr_last, keep: wr_keep, data: wr_data};
 
@@ -146,20 +172,42 @@ module lyr_closer_fifo
 
   assign info_in = '{beats: wr_frame_beats, start_beats: wr_start_beats};
 
+  // The oldest frame is held in flops, clear of the list's read multiplexer,
+  // and goes there directly when the list is empty. The head refills a cycle
+  // after a start, in time because every frame is at least two beats long.
+  logic        head_valid;
+  frame_info_t head;
+  logic        head_direct;
+
+  assign head_direct = write & wr_safe & ~info_valid & ~head_valid;
+  assign info_take   = info_valid & ~head_valid;
+
   lyr_fifo #(
       .T    (frame_info_t),
       .DEPTH(FRAMES)
   ) u_frames (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (write & wr_safe),
+      .in_valid (write & wr_safe & ~head_direct),
       .in_data  (info_in),
       .in_ready (info_ready),
       .out_valid(info_valid),
       .out_data (info),
-      .out_ready(start),
+      .out_ready(info_take),
       .count    (info_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      head       <= '0;
+    end else if (info_take || head_direct) begin
+      head_valid <= 1'b1;
+      head       <= info_take ? info : info_in;
+    end else if (start) begin
+      head_valid <= 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Reader
@@ -169,27 +217,24 @@ module lyr_closer_fifo
   // fall behind one read per cycle, so tvalid holds to the end of the frame.
   logic                 rd_active;
   logic [   BEAT_W-1:0] rd_left;
-  logic                 read_pending;
   logic [OUT_CNT_W-1:0] out_count;
   logic                 out_room;
   logic                 out_ready;
 
   assign out_room = (out_count + OUT_CNT_W'(read_pending)) < OUT_CNT_W'(OUT_DEPTH);
-  assign start = ~rd_active & info_valid & (fill >= (PTR_W + 1)'(info.start_beats)) & out_room;
-  assign read = start | (rd_active & (fill != '0) & out_room);
+  assign start = ~rd_active & head_valid & (fill_now >= (PTR_W + 1)'(head.start_beats)) & out_room;
+  assign read = start | (rd_active & (fill_now != '0) & out_room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr       <= '0;
-      rd_active    <= 1'b0;
-      rd_left      <= '0;
-      read_pending <= 1'b0;
+      rd_ptr    <= '0;
+      rd_active <= 1'b0;
+      rd_left   <= '0;
     end else begin
-      read_pending <= read;
       if (read) rd_ptr <= rd_ptr + 1'b1;
       if (start) begin
-        rd_active <= info.beats != BEAT_W'(1);
-        rd_left   <= info.beats - 1'b1;
+        rd_active <= head.beats != BEAT_W'(1);
+        rd_left   <= head.beats - 1'b1;
       end else if (read) begin
         rd_active <= rd_left != BEAT_W'(1);
         rd_left   <= rd_left - 1'b1;
@@ -222,7 +267,8 @@ module lyr_closer_fifo
   assign tx_tkeep = out_beat.keep;
   assign tx_tlast = out_beat.last;
 
-  assign busy = (reserved != '0) | (frames != '0) | info_valid | rd_active | read_pending | tx_tvalid;
+  assign busy = beat_pending | frame_pending | start_pending | (reserved != '0) | (frames != '0)
+              | info_valid | head_valid | rd_active | read_pending | tx_tvalid;
 
   // ===========================================================================
   // Assertions
@@ -237,16 +283,22 @@ module lyr_closer_fifo
     else if (write && wr_last) open_safe <= 1'b0;
   end
 
+  a_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_now == wr_ptr - rd_ptr && open_beats == wr_ptr - frame_start)
+  else $error("lyr_closer_fifo: fill or open frame count out of step with the pointers");
+
   a_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> fill < (PTR_W + 1)'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> fill_now < (PTR_W + 1)'(DEPTH))
   else $error("lyr_closer_fifo: write into a full frame FIFO");
 
   a_no_underrun :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> fill != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> fill_now != '0)
   else $error("lyr_closer_fifo: read from an empty frame FIFO");
 
   a_reserved_range :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= FILL_W'(DEPTH) && frames <= FRAME_CNT_W'(FRAMES))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reserved_now <= FILL_W'(DEPTH) && frames_now <= FRAME_CNT_W'(FRAMES))
   else $error("lyr_closer_fifo: credit count out of range");
 
   a_beat_room :
@@ -262,7 +314,7 @@ module lyr_closer_fifo
   else $error("lyr_closer_fifo: drop after the frame was released to the reader");
 
   a_frame_list_count :
-  assert property (@(posedge clk) disable iff (!rst_n) info_count <= frames)
+  assert property (@(posedge clk) disable iff (!rst_n) info_count + FRAME_CNT_W'(head_valid) <= frames_now)
   else $error("lyr_closer_fifo: frame list holds more frames than were reserved");
 
   a_frame_list_room :

@@ -99,6 +99,7 @@ module lyr_crc32_d256
   localparam init_table_t INIT_TERMS = init_terms();
   localparam state_matrix_t UNDO_1 = undo_rows(1);
   localparam state_matrix_t UNDO_2 = undo_rows(2);
+  localparam state_matrix_t UNDO_3 = undo_rows(3);
   localparam state_matrix_t UNDO_4 = undo_rows(4);
   localparam state_matrix_t UNDO_8 = undo_rows(8);
   localparam state_matrix_t UNDO_16 = undo_rows(16);
@@ -223,10 +224,12 @@ module lyr_crc32_d256
   // ===========================================================================
 
   logic [CRC_W-1:0] undo_wide;
+  logic [CRC_W-1:0] undo_four;
   logic [CRC_W-1:0] undo_narrow;
   logic [CRC_W-1:0] s4_state;
   logic             s4_valid;
-  logic [      2:0] s4_trail;
+  logic             s4_four;
+  logic [      3:0] s4_fine;
 
   always_comb begin
     undo_wide = state;
@@ -237,10 +240,14 @@ module lyr_crc32_d256
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid <= 1'b0;
-      s4_trail <= '0;
+      s4_four  <= 1'b0;
+      s4_fine  <= 4'b0001;
     end else begin
       s4_valid <= s3_valid;
-      if (s3_valid) s4_trail <= s3_trail[2:0];
+      if (s3_valid) begin
+        s4_four <= s3_trail[2];
+        s4_fine <= 4'b0001 << s3_trail[1:0];
+      end
     end
   end
 
@@ -248,11 +255,15 @@ module lyr_crc32_d256
     if (s3_valid) s4_state <= undo_wide;
   end
 
+  // The last zero to three bytes are taken back by one of four products,
+  // formed side by side and picked by a one-hot code, so that stage 5 holds
+  // two matrix products in series rather than three.
   always_comb begin
-    undo_narrow = s4_state;
-    if (s4_trail[2]) undo_narrow = times_state(UNDO_4, undo_narrow);
-    if (s4_trail[1]) undo_narrow = times_state(UNDO_2, undo_narrow);
-    if (s4_trail[0]) undo_narrow = times_state(UNDO_1, undo_narrow);
+    undo_four = s4_four ? times_state(UNDO_4, s4_state) : s4_state;
+    undo_narrow = ({CRC_W{s4_fine[0]}} & undo_four) |
+        ({CRC_W{s4_fine[1]}} & times_state(UNDO_1, undo_four)) |
+        ({CRC_W{s4_fine[2]}} & times_state(UNDO_2, undo_four)) |
+        ({CRC_W{s4_fine[3]}} & times_state(UNDO_3, undo_four));
   end
 
   // the result holds until the next frame ends
@@ -296,6 +307,10 @@ module lyr_crc32_d256
   a_middle_full_end :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_eof |-> in_keep[KEEP_W-1])
   else $error("lyr_crc32_d256: a beat before the last ends short");
+
+  a_fine_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(s4_fine))
+  else $error("lyr_crc32_d256: trailing byte code not one-hot");
 
   // a start of frame may abandon an open frame
   a_continuation :

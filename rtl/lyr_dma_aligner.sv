@@ -112,7 +112,6 @@ module lyr_dma_aligner
       pos           <= '0;
       beat_lo       <= '0;
       flush_pending <= 1'b0;
-      flush_keep    <= '0;
     end else begin
       if (take && !in_drop) begin
         pos     <= fill[LANE_W-1:0];
@@ -122,7 +121,6 @@ module lyr_dma_aligner
       // a packet that spills on its last chunk needs one more cycle for its final beat
       if (take && !in_drop && in_eop && spill) begin
         flush_pending <= 1'b1;
-        flush_keep    <= lanes_below(fill[LANE_W-1:0]);
       end else if (flush_pending && out_free) begin
         flush_pending <= 1'b0;
       end
@@ -134,6 +132,9 @@ module lyr_dma_aligner
   always_ff @(posedge clk) begin
     if (take && !in_drop) acc <= beat_full ? rotated : merged;
   end
+
+  // the spill's lane count stays in pos until its final beat has left
+  assign flush_keep = lanes_below(pos);
 
   // ===========================================================================
   // Output register

@@ -41,6 +41,13 @@ module lyr_dma_issue
 
     // accepted command and its beat geometry
     output logic              acc_valid,
+    output logic              acc_first,
+    output logic              acc_last,
+    output logic              acc_inline,
+    output logic [LANE_W-1:0] acc_lane,
+    output logic [ QPN_W-1:0] acc_qpn,
+    output logic [WIDX_W-1:0] acc_wqe_idx,
+    output logic              acc_is_rsp,
     output logic [LANE_W-1:0] acc_start,
     output logic [BEAT_W-1:0] acc_last_beat,
     output logic [BEAT_W-1:0] acc_last_chunk,
@@ -74,19 +81,62 @@ module lyr_dma_issue
   end
 
   // ===========================================================================
-  // Read geometry
+  // Command input and read geometry
   // ===========================================================================
 
-  logic [SIZE_W-1:0] size_m1;
-  logic [SIZE_W-1:0] span_end;
+  // The geometry of a read is worked out ahead of the input register, so the
+  // accept cycle hands settled values to the tag, region and slot tables.
+  typedef struct packed {
+    dma_cmd_t          cmd;
+    logic [LANE_W-1:0] start;
+    logic [BEAT_W-1:0] last_beat;
+    logic [BEAT_W-1:0] last_chunk;
+    logic [LANE_W:0]   tail;
+  } entry_t;
+
+  logic   [SIZE_W-1:0] size_m1;
+  logic   [SIZE_W-1:0] span_end;
+  entry_t              in_entry;
+  logic                entry_valid;
+  entry_t              entry;
+  logic                entry_ready;
 
   // inline payload is at most 224 bytes, so pay_len fits the read length field
-  assign size_m1        = (dma_cmd.is_inline ? SIZE_W'(dma_cmd.pay_len) : dma_cmd.len) - 1'b1;
-  assign span_end       = SIZE_W'(dma_cmd.addr[LANE_W-1:0]) + size_m1;
-  assign acc_start      = dma_cmd.is_inline ? '0 : dma_cmd.addr[LANE_W-1:0];
-  assign acc_last_beat  = BEAT_W'(span_end >> LANE_W);
-  assign acc_last_chunk = size_m1[LANE_W+:BEAT_W];
-  assign acc_tail       = {1'b0, size_m1[LANE_W-1:0]} + 1'b1;
+  assign size_m1  = (dma_cmd.is_inline ? SIZE_W'(dma_cmd.pay_len) : dma_cmd.len) - 1'b1;
+  assign span_end = SIZE_W'(dma_cmd.addr[LANE_W-1:0]) + size_m1;
+
+  always_comb begin
+    in_entry.cmd        = dma_cmd;
+    in_entry.start      = dma_cmd.is_inline ? '0 : dma_cmd.addr[LANE_W-1:0];
+    in_entry.last_beat  = BEAT_W'(span_end >> LANE_W);
+    in_entry.last_chunk = size_m1[LANE_W+:BEAT_W];
+    in_entry.tail       = {1'b0, size_m1[LANE_W-1:0]} + 1'b1;
+  end
+
+  lyr_skid #(
+      .T(entry_t)
+  ) u_cmd_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_cmd_valid),
+      .in_data  (in_entry),
+      .in_ready (dma_cmd_ready),
+      .out_valid(entry_valid),
+      .out_data (entry),
+      .out_ready(entry_ready)
+  );
+
+  assign acc_first      = entry.cmd.first;
+  assign acc_last       = entry.cmd.last;
+  assign acc_inline     = entry.cmd.is_inline;
+  assign acc_lane       = entry.cmd.lane;
+  assign acc_qpn        = entry.cmd.qpn;
+  assign acc_wqe_idx    = entry.cmd.wqe_idx;
+  assign acc_is_rsp     = entry.cmd.is_rsp;
+  assign acc_start      = entry.start;
+  assign acc_last_beat  = entry.last_beat;
+  assign acc_last_chunk = entry.last_chunk;
+  assign acc_tail       = entry.tail;
 
   // ===========================================================================
   // Tag pool
@@ -119,19 +169,19 @@ module lyr_dma_issue
   logic read_take;
   logic [$clog2(AR_DEPTH+1)-1:0] ar_count;
 
-  assign dma_cmd_ready = run && (!dma_cmd.first || slot_free) &&
-      (dma_cmd.is_inline || (tag_any && region_free && ar_in_ready));
-  assign acc_valid = dma_cmd_valid && dma_cmd_ready;
-  assign read_take = acc_valid && !dma_cmd.is_inline;
+  assign entry_ready = (!entry.cmd.first || slot_free) &&
+      (entry.cmd.is_inline || (tag_any && region_free && ar_in_ready));
+  assign acc_valid = entry_valid && entry_ready;
+  assign read_take = acc_valid && !entry.cmd.is_inline;
 
   axi_ar_t ar_push;
 
   always_comb begin
     ar_push      = '0;
     ar_push.id   = AXI_ID_W'(tag_pick);
-    ar_push.addr = dma_cmd.addr;
-    ar_push.len  = 8'(acc_last_beat);
-    ar_push.user = dma_cmd.lkey;
+    ar_push.addr = entry.cmd.addr;
+    ar_push.len  = 8'(entry.last_beat);
+    ar_push.user = entry.cmd.lkey;
   end
 
   lyr_fifo #(
@@ -154,7 +204,7 @@ module lyr_dma_issue
   // ===========================================================================
 
   logic              r1_valid;
-  logic [ TAG_W-1:0] r1_tag;
+  logic [  TAGS-1:0] r1_hit;
   logic [DATA_W-1:0] r1_data;
   logic              r1_err;
   logic              r1_last;
@@ -162,18 +212,21 @@ module lyr_dma_issue
   // every read owns its region before its AR leaves, so no beat is refused
   assign r_ready = run;
 
+  // The tag is kept one-hot and is zero in a cycle without a beat, so each
+  // tag counter steps on its own bit and no tag is decoded in stage 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
-      r1_tag   <= '0;
+      r1_hit   <= '0;
       r1_err   <= 1'b0;
       r1_last  <= 1'b0;
     end else begin
       r1_valid <= r_valid && r_ready;
+      r1_hit   <= '0;
       if (r_valid && r_ready) begin
-        r1_tag  <= r.id[TAG_W-1:0];
-        r1_err  <= r.resp != 2'b00;
-        r1_last <= r.last;
+        r1_hit[r.id[TAG_W-1:0]] <= 1'b1;
+        r1_err                  <= r.resp != 2'b00;
+        r1_last                 <= r.last;
       end
     end
   end
@@ -182,11 +235,21 @@ module lyr_dma_issue
     if (r_valid && r_ready) r1_data <= r.data;
   end
 
+  // entry of the beat's tag
   logic [REGION_W-1:0] r1_region;
   logic [  BEAT_W-1:0] r1_beat;
+  logic [   PKT_W-1:0] r1_slot;
 
-  assign r1_region  = tag_region[r1_tag];
-  assign r1_beat    = tag_beat[r1_tag];
+  always_comb begin
+    r1_region = '0;
+    r1_beat   = '0;
+    r1_slot   = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      r1_region = r1_region | (tag_region[tag] & {REGION_W{r1_hit[tag]}});
+      r1_beat   = r1_beat | (tag_beat[tag] & {BEAT_W{r1_hit[tag]}});
+      r1_slot   = r1_slot | (tag_slot[tag] & {PKT_W{r1_hit[tag]}});
+    end
+  end
 
   assign rob_we     = r1_valid;
   assign rob_wbank  = r1_beat[0];
@@ -194,9 +257,9 @@ module lyr_dma_issue
   assign rob_wdata  = r1_data;
 
   assign ret_valid  = r1_valid && r1_last;
-  assign ret_slot   = tag_slot[r1_tag];
+  assign ret_slot   = r1_slot;
   assign fail_valid = r1_valid && r1_err;
-  assign fail_slot  = tag_slot[r1_tag];
+  assign fail_slot  = r1_slot;
 
   // ===========================================================================
   // Tag table
@@ -212,22 +275,24 @@ module lyr_dma_issue
         tag_last_beat[tag] <= '0;
       end
     end else begin
-      if (r1_valid) begin
-        tag_beat[r1_tag] <= r1_beat + 1'b1;
-        if (r1_last) tag_free[r1_tag] <= 1'b1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (r1_hit[tag]) begin
+          tag_beat[tag] <= tag_beat[tag] + 1'b1;
+          if (r1_last) tag_free[tag] <= 1'b1;
+        end
       end
 
       if (read_take) begin
         tag_free[tag_pick]      <= 1'b0;
         tag_region[tag_pick]    <= new_region;
-        tag_slot[tag_pick]      <= dma_cmd.first ? new_slot : open_slot;
+        tag_slot[tag_pick]      <= entry.cmd.first ? new_slot : open_slot;
         tag_beat[tag_pick]      <= '0;
-        tag_last_beat[tag_pick] <= acc_last_beat;
+        tag_last_beat[tag_pick] <= entry.last_beat;
       end
     end
   end
 
-  assign busy = !(&tag_free) || (ar_count != '0) || r1_valid;
+  assign busy = entry_valid || !(&tag_free) || (ar_count != '0) || r1_valid;
 
   // ===========================================================================
   // Assertions
@@ -265,22 +330,22 @@ module lyr_dma_issue
       pkt_sum     <= '0;
       pkt_pay_len <= '0;
     end else if (acc_valid) begin
-      pkt_open    <= !dma_cmd.last;
+      pkt_open    <= !entry.cmd.last;
       pkt_sum     <= sum_now;
       pkt_pay_len <= pay_len_now;
     end
   end
 
-  assign sum_now = (dma_cmd.first ? '0 : pkt_sum) + PAY_OFS_W'(dma_cmd.len);
-  assign pay_len_now = dma_cmd.first ? dma_cmd.pay_len : pkt_pay_len;
+  assign sum_now = (entry.cmd.first ? '0 : pkt_sum) + PAY_OFS_W'(entry.cmd.len);
+  assign pay_len_now = entry.cmd.first ? entry.cmd.pay_len : pkt_pay_len;
 
   a_first_when_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_valid |-> dma_cmd.first == !pkt_open)
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> entry.cmd.first == !pkt_open)
   else $error("lyr_dma_issue: first flag out of sequence");
 
   a_read_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_cmd_valid && dma_cmd.last && !dma_cmd.is_inline |-> sum_now == pay_len_now)
+      entry_valid && entry.cmd.last && !entry.cmd.is_inline |-> sum_now == pay_len_now)
   else $error("lyr_dma_issue: read lengths do not add up to the payload length");
 
   a_inline_alone :
@@ -306,13 +371,27 @@ module lyr_dma_issue
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r.id < AXI_ID_W'(TAGS))
   else $error("lyr_dma_issue: read data with an ID outside the read tags");
 
+  logic [BEAT_W-1:0] r1_last_beat;
+
+  always_comb begin
+    r1_last_beat = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      r1_last_beat = r1_last_beat | (tag_last_beat[tag] & {BEAT_W{r1_hit[tag]}});
+    end
+  end
+
+  a_r_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r1_valid == (r1_hit != '0) && (r1_hit & (r1_hit - 1'b1)) == '0)
+  else $error("lyr_dma_issue: returned beat tag not one-hot with its valid");
+
   a_r_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) r1_valid |-> !tag_free[r1_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid |-> (r1_hit & tag_free) == '0)
   else $error("lyr_dma_issue: read data for an idle tag");
 
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r1_valid |-> r1_last == (r1_beat == tag_last_beat[r1_tag]))
+      r1_valid |-> r1_last == (r1_beat == r1_last_beat))
   else $error("lyr_dma_issue: rlast does not match the burst length");
 `endif
 

@@ -38,6 +38,7 @@ module lyr_dma_streamer
     input  logic [  LANE_W:0] cand_tail,
     output logic              cand_load,
     output logic              pkt_done,
+    output logic [  BEAT_W:0] inl_unclaimed,
 
     // next read
     input  logic [REGION_W-1:0] read_region,
@@ -123,7 +124,6 @@ module lyr_dma_streamer
   logic                            inl_pop;
   logic         [INLINE_CNT_W-1:0] inl_count;
   logic         [INLINE_CNT_W-1:0] inl_claimed;
-  logic         [INLINE_CNT_W-1:0] inl_unclaimed;
 
   // A push is offered only when it will be taken, so the FIFO never sees a
   // refused push in the cycle of a pop.
@@ -145,7 +145,7 @@ module lyr_dma_streamer
   );
 
   // beats of loaded inline packets are claimed, the rest belong to later ones
-  assign inl_unclaimed = inl_count - inl_claimed;
+  assign inl_unclaimed = (BEAT_W + 1)'(inl_count - inl_claimed);
 
   // ===========================================================================
   // Packet and read state
@@ -158,7 +158,7 @@ module lyr_dma_streamer
   logic   [   REGION_W-1:0] cur_region;
   logic   [     LANE_W-1:0] cur_start;
   logic   [     BEAT_W-1:0] cur_last_beat;
-  logic   [     BEAT_W-1:0] cur_last_chunk;
+  logic   [     BEAT_W-1:0] chunks_left;
   logic   [       LANE_W:0] cur_tail;
   logic                     cur_pkt_last;
   logic   [     BEAT_W-1:0] cur_k;
@@ -177,6 +177,7 @@ module lyr_dma_streamer
 
   logic                     chunk_in_ready;
   logic   [CHUNK_CNT_W-1:0] chunk_fill;
+  logic   [CHUNK_CNT_W-1:0] fill_after;
   logic                     s1_push;
   logic                     credit;
   logic                     chunk_last;
@@ -184,24 +185,26 @@ module lyr_dma_streamer
   logic                     issue;
   logic                     need_next;
   logic   [     BEAT_W-1:0] beat_next;
-  logic                     cand_ok;
   logic                     load_now;
   logic                     drop_go;
   logic                     rd_err_free;
 
-  // room for one more chunk behind the ones already in flight
-  assign credit = (chunk_fill + CHUNK_CNT_W'(s1_push)) < CHUNK_CNT_W'(CHUNK_DEPTH);
+  // Room for one more chunk behind the ones in flight, worked out a cycle
+  // ahead so that issue starts from a flop.
+  assign fill_after = chunk_fill + CHUNK_CNT_W'(s1_push) - CHUNK_CNT_W'(chunk_valid && chunk_ready);
 
-  assign chunk_last = cur_k == cur_last_chunk;
-  assign pkt_end = chunk_last && cur_pkt_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit <= 1'b1;
+    else if (issue || drop_go) credit <= fill_after + 1'b1 < CHUNK_CNT_W'(CHUNK_DEPTH);
+    else credit <= fill_after < CHUNK_CNT_W'(CHUNK_DEPTH);
+  end
+
   assign issue = (state == ST_RUN) && credit;
   assign beat_next = cur_k + 1'b1;
   assign need_next = !cur_inline && (cur_start != '0) && (cur_k != cur_last_beat);
 
-  // An inline packet starts only once all its beats are in the FIFO, and the
-  // next packet loads in the cycle the current one issues its last chunk.
-  assign cand_ok = cand_valid && (!cand_inline || inl_unclaimed > INLINE_CNT_W'(cand_last_chunk));
-  assign load_now = cand_ok && ((state == ST_IDLE) || (issue && pkt_end));
+  // The next packet loads in the cycle the current one issues its last chunk.
+  assign load_now = cand_valid && ((state == ST_IDLE) || (issue && pkt_end));
   assign cand_load = load_now;
 
   assign rd_err_free = !rd_err_valid || rd_err_ready;
@@ -238,38 +241,45 @@ module lyr_dma_streamer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state          <= ST_IDLE;
-      cur_inline     <= 1'b0;
-      cur_sop        <= 1'b0;
-      cur_lane       <= '0;
-      cur_region     <= '0;
-      cur_start      <= '0;
-      cur_last_beat  <= '0;
-      cur_last_chunk <= '0;
-      cur_tail       <= '0;
-      cur_pkt_last   <= 1'b0;
-      cur_k          <= '0;
-      drop_qpn       <= '0;
-      drop_wqe_idx   <= '0;
-      drop_report    <= 1'b0;
-      drop_spread    <= 1'b0;
-      drop_inline    <= 1'b0;
-      drop_reads     <= '0;
-      discard_left   <= '0;
+      state         <= ST_IDLE;
+      cur_inline    <= 1'b0;
+      cur_sop       <= 1'b0;
+      cur_lane      <= '0;
+      cur_region    <= '0;
+      cur_start     <= '0;
+      cur_last_beat <= '0;
+      chunks_left   <= '0;
+      chunk_last    <= 1'b1;
+      cur_tail      <= '0;
+      cur_pkt_last  <= 1'b0;
+      pkt_end       <= 1'b0;
+      cur_k         <= '0;
+      drop_qpn      <= '0;
+      drop_wqe_idx  <= '0;
+      drop_report   <= 1'b0;
+      drop_spread   <= 1'b0;
+      drop_inline   <= 1'b0;
+      drop_reads    <= '0;
+      discard_left  <= '0;
     end else begin
       // next chunk, next read of the packet
       if (issue) begin
         cur_sop <= 1'b0;
         if (!chunk_last) begin
-          cur_k <= beat_next;
+          cur_k       <= beat_next;
+          chunks_left <= chunks_left - 1'b1;
+          chunk_last  <= chunks_left == BEAT_W'(1);
+          pkt_end     <= cur_pkt_last && chunks_left == BEAT_W'(1);
         end else if (!cur_pkt_last) begin
-          cur_k          <= '0;
-          cur_region     <= read_region;
-          cur_start      <= read_start;
-          cur_last_beat  <= read_last_beat;
-          cur_last_chunk <= read_last_chunk;
-          cur_tail       <= read_tail;
-          cur_pkt_last   <= read_pkt_last;
+          cur_k         <= '0;
+          cur_region    <= read_region;
+          cur_start     <= read_start;
+          cur_last_beat <= read_last_beat;
+          chunks_left   <= read_last_chunk;
+          chunk_last    <= read_last_chunk == '0;
+          cur_tail      <= read_tail;
+          cur_pkt_last  <= read_pkt_last;
+          pkt_end       <= read_pkt_last && read_last_chunk == '0;
         end else if (!load_now) begin
           state <= ST_IDLE;
         end
@@ -290,22 +300,26 @@ module lyr_dma_streamer
           drop_reads   <= cand_reads;
           discard_left <= cand_last_chunk;
         end else if (cand_inline) begin
-          state          <= ST_RUN;
-          cur_inline     <= 1'b1;
-          cur_start      <= '0;
-          cur_last_beat  <= cand_last_chunk;
-          cur_last_chunk <= cand_last_chunk;
-          cur_tail       <= cand_tail;
-          cur_pkt_last   <= 1'b1;
+          state         <= ST_RUN;
+          cur_inline    <= 1'b1;
+          cur_start     <= '0;
+          cur_last_beat <= cand_last_chunk;
+          chunks_left   <= cand_last_chunk;
+          chunk_last    <= cand_last_chunk == '0;
+          cur_tail      <= cand_tail;
+          cur_pkt_last  <= 1'b1;
+          pkt_end       <= cand_last_chunk == '0;
         end else begin
-          state          <= ST_RUN;
-          cur_inline     <= 1'b0;
-          cur_region     <= read_region;
-          cur_start      <= read_start;
-          cur_last_beat  <= read_last_beat;
-          cur_last_chunk <= read_last_chunk;
-          cur_tail       <= read_tail;
-          cur_pkt_last   <= read_pkt_last;
+          state         <= ST_RUN;
+          cur_inline    <= 1'b0;
+          cur_region    <= read_region;
+          cur_start     <= read_start;
+          cur_last_beat <= read_last_beat;
+          chunks_left   <= read_last_chunk;
+          chunk_last    <= read_last_chunk == '0;
+          cur_tail      <= read_tail;
+          cur_pkt_last  <= read_pkt_last;
+          pkt_end       <= read_pkt_last && read_last_chunk == '0;
         end
       end
 
@@ -429,6 +443,16 @@ module lyr_dma_streamer
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_chunk_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_last == (chunks_left == '0) && pkt_end == (chunk_last && cur_pkt_last))
+  else $error("lyr_dma_streamer: last chunk flags out of step with the chunk count");
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit == ((chunk_fill + CHUNK_CNT_W'(s1_push)) < CHUNK_CNT_W'(CHUNK_DEPTH)))
+  else $error("lyr_dma_streamer: chunk credit out of step with the FIFO");
+
   a_chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n) s1_push |-> chunk_in_ready)
   else $error("lyr_dma_streamer: chunk FIFO overrun");
@@ -440,6 +464,11 @@ module lyr_dma_streamer
   a_inline_last :
   assert property (@(posedge clk) disable iff (!rst_n) s1_inline |-> inl_out.last == s1_ctrl.eop)
   else $error("lyr_dma_streamer: inline last flag does not match the payload length");
+
+  a_inline_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_now && cand_inline |-> inl_unclaimed > (BEAT_W + 1)'(cand_last_chunk))
+  else $error("lyr_dma_streamer: inline packet loaded before all its beats arrived");
 
   a_inline_claims :
   assert property (@(posedge clk) disable iff (!rst_n) inl_claimed <= inl_count)

@@ -59,6 +59,7 @@ module lyr_dma_tracker
     output logic [  LANE_W:0] cand_tail,
     input  logic              cand_load,
     input  logic              pkt_done,
+    input  logic [  BEAT_W:0] inl_unclaimed,
 
     // oldest read not yet loaded by the streamer
     output logic [REGION_W-1:0] read_region,
@@ -98,7 +99,7 @@ module lyr_dma_tracker
   logic [PKT_SLOTS-1:0] pkt_poisoned;
   logic [PKT_SLOTS-1:0] pkt_inline;
   logic [PKT_SLOTS-1:0] pkt_is_rsp;
-  logic [    PKT_W-1:0] pkt_pending   [PKT_SLOTS];
+  logic [    PKT_W-1:0] pkt_returned  [PKT_SLOTS];
   logic [    PKT_W-1:0] pkt_reads     [PKT_SLOTS];
   logic [   LANE_W-1:0] pkt_lane      [PKT_SLOTS];
   logic [    QPN_W-1:0] pkt_qpn       [PKT_SLOTS];
@@ -108,6 +109,7 @@ module lyr_dma_tracker
 
   logic [    PKT_W-1:0] head;
   logic [    PKT_W-1:0] load_ptr;
+  logic [    PKT_W-1:0] load_next;
   logic [    PKT_W-1:0] tail;
   logic [  COUNT_W-1:0] slot_count;
   logic [    PKT_W-1:0] open_ptr;
@@ -126,6 +128,7 @@ module lyr_dma_tracker
     if (!rst_n) begin
       head       <= '0;
       load_ptr   <= '0;
+      load_next  <= PKT_W'(1);
       tail       <= '0;
       slot_count <= '0;
       open_ptr   <= '0;
@@ -135,7 +138,10 @@ module lyr_dma_tracker
         open_ptr <= tail;
       end
       if (pkt_done) head <= next_slot(head);
-      if (cand_load) load_ptr <= next_slot(load_ptr);
+      if (cand_load) begin
+        load_ptr  <= load_next;
+        load_next <= next_slot(load_next);
+      end
       slot_count <= slot_count + COUNT_W'(acc_new) - COUNT_W'(pkt_done);
     end
   end
@@ -165,7 +171,7 @@ module lyr_dma_tracker
       pkt_inline   <= '0;
       pkt_is_rsp   <= '0;
       for (int slot = 0; slot < PKT_SLOTS; slot++) begin
-        pkt_pending[slot]    <= '0;
+        pkt_returned[slot]   <= '0;
         pkt_reads[slot]      <= '0;
         pkt_lane[slot]       <= '0;
         pkt_qpn[slot]        <= '0;
@@ -182,7 +188,7 @@ module lyr_dma_tracker
           pkt_poisoned[slot]   <= 1'b0;
           pkt_inline[slot]     <= acc_inline;
           pkt_is_rsp[slot]     <= acc_is_rsp;
-          pkt_pending[slot]    <= PKT_W'(!acc_inline);
+          pkt_returned[slot]   <= '0;
           pkt_reads[slot]      <= PKT_W'(!acc_inline);
           pkt_lane[slot]       <= acc_lane;
           pkt_qpn[slot]        <= acc_qpn;
@@ -192,8 +198,7 @@ module lyr_dma_tracker
         end else begin
           if (slot_more[slot] && acc_last) pkt_complete[slot] <= 1'b1;
           if (slot_issue[slot]) pkt_reads[slot] <= pkt_reads[slot] + 1'b1;
-          pkt_pending[slot] <= pkt_pending[slot] + PKT_W'(slot_issue[slot])
-              - PKT_W'(slot_return[slot]);
+          if (slot_return[slot]) pkt_returned[slot] <= pkt_returned[slot] + 1'b1;
           if (fail_valid && fail_slot == PKT_W'(slot)) pkt_failed[slot] <= 1'b1;
           if (poison_valid && pkt_valid[slot] && pkt_qpn[slot] == poison_qpn) begin
             pkt_poisoned[slot] <= 1'b1;
@@ -208,17 +213,99 @@ module lyr_dma_tracker
   // Release
   // ===========================================================================
 
-  assign cand_valid = pkt_valid[load_ptr] && pkt_complete[load_ptr] && pkt_pending[load_ptr] == '0;
-  assign cand_inline = pkt_inline[load_ptr];
-  assign cand_lane = pkt_lane[load_ptr];
-  assign cand_qpn = pkt_qpn[load_ptr];
-  assign cand_wqe_idx = pkt_wqe_idx[load_ptr];
-  assign cand_is_rsp = pkt_is_rsp[load_ptr];
-  assign cand_failed = pkt_failed[load_ptr];
-  assign cand_poisoned = pkt_poisoned[load_ptr];
-  assign cand_reads = pkt_reads[load_ptr];
-  assign cand_last_chunk = pkt_last_chunk[load_ptr];
-  assign cand_tail = pkt_tail[load_ptr];
+  // The next packet is offered from flops, a cycle behind the slot table. That
+  // is safe because a packet stays releasable once its reads are in, and a
+  // poison, the only later change, is applied to the copy as it is taken.
+  typedef struct packed {
+    logic              ready;
+    logic              is_inline;
+    logic [LANE_W-1:0] lane;
+    logic [QPN_W-1:0]  qpn;
+    logic [WIDX_W-1:0] wqe_idx;
+    logic              is_rsp;
+    logic              failed;
+    logic              poisoned;
+    logic [PKT_W-1:0]  reads;
+    logic [BEAT_W-1:0] last_chunk;
+    logic [LANE_W:0]   tail;
+  } cand_t;
+
+  function automatic cand_t slot_view(input logic [PKT_W-1:0] slot, input logic [BEAT_W:0] beats);
+    cand_t view;
+    logic  poison_hit;
+    logic  beats_in;
+    logic  reads_in;
+    poison_hit      = poison_valid && pkt_valid[slot] && pkt_qpn[slot] == poison_qpn;
+    beats_in        = !pkt_inline[slot] || beats > (BEAT_W + 1)'(pkt_last_chunk[slot]);
+    reads_in        = pkt_returned[slot] == pkt_reads[slot];
+    view.ready      = pkt_valid[slot] && pkt_complete[slot] && reads_in && beats_in;
+    view.is_inline  = pkt_inline[slot];
+    view.lane       = pkt_lane[slot];
+    view.qpn        = pkt_qpn[slot];
+    view.wqe_idx    = pkt_wqe_idx[slot];
+    view.is_rsp     = pkt_is_rsp[slot];
+    view.failed     = pkt_failed[slot];
+    view.poisoned   = pkt_poisoned[slot] || poison_hit;
+    view.reads      = pkt_reads[slot];
+    view.last_chunk = pkt_last_chunk[slot];
+    view.tail       = pkt_tail[slot];
+    return view;
+  endfunction
+
+  cand_t            view_load;
+  cand_t            view_kept;
+  cand_t            view_taken;
+  cand_t            view_next;
+  cand_t            at_load;
+  cand_t            at_next;
+  logic             loaded;
+  logic             cand_ready;
+  cand_t            cand;
+  logic  [BEAT_W:0] claim;
+  logic  [BEAT_W:0] beats_left;
+
+  assign claim      = cand.is_inline ? (BEAT_W + 1)'(cand.last_chunk) + 1'b1 : '0;
+  assign beats_left = inl_unclaimed - claim;
+
+  // An inline packet also needs all its beats unclaimed in the streamer. That
+  // count only grows between loads, so the slot after the load pointer is
+  // checked against what a load in this cycle leaves of it.
+  always_comb begin
+    view_load  = slot_view(load_ptr, inl_unclaimed);
+    view_kept  = slot_view(load_next, inl_unclaimed);
+    view_taken = slot_view(load_next, beats_left);
+    view_next  = cand_load ? view_taken : view_kept;
+  end
+
+  // Both slots are copied, so back-to-back loads keep their pace. The ready
+  // bit is also picked ahead of its own flop, clear of the copy select.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_load    <= '0;
+      at_next    <= '0;
+      loaded     <= 1'b0;
+      cand_ready <= 1'b0;
+    end else begin
+      at_load    <= view_load;
+      at_next    <= view_next;
+      loaded     <= cand_load;
+      cand_ready <= cand_load ? view_next.ready : view_load.ready;
+    end
+  end
+
+  assign cand            = loaded ? at_next : at_load;
+
+  assign cand_valid      = cand_ready;
+  assign cand_inline     = cand.is_inline;
+  assign cand_lane       = cand.lane;
+  assign cand_qpn        = cand.qpn;
+  assign cand_wqe_idx    = cand.wqe_idx;
+  assign cand_is_rsp     = cand.is_rsp;
+  assign cand_failed     = cand.failed;
+  assign cand_poisoned   = cand.poisoned;
+  assign cand_reads      = cand.reads;
+  assign cand_last_chunk = cand.last_chunk;
+  assign cand_tail       = cand.tail;
 
   // ===========================================================================
   // Regions
@@ -233,10 +320,13 @@ module lyr_dma_tracker
   logic [REGION_W-1:0] alloc_ptr;
   logic [REGION_W-1:0] read_ptr;
   logic [  USED_W-1:0] used;
+  logic                alloc_pending;
   logic [  REGION_W:0] skip_sum;
   logic [REGION_W-1:0] read_skip;
 
-  assign region_free = used != USED_W'(REGIONS);
+  // An allocation joins the count a cycle late, from a flop, because it is
+  // decided at the end of the accept cycle.
+  assign region_free = used + USED_W'(alloc_pending) != USED_W'(REGIONS);
   assign new_region = alloc_ptr;
 
   // regions of a dropped packet are skipped in one step
@@ -246,14 +336,16 @@ module lyr_dma_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr <= '0;
-      read_ptr  <= '0;
-      used      <= '0;
+      alloc_ptr     <= '0;
+      read_ptr      <= '0;
+      used          <= '0;
+      alloc_pending <= 1'b0;
     end else begin
       if (acc_read) alloc_ptr <= next_region(alloc_ptr);
       if (read_load) read_ptr <= next_region(read_ptr);
       else if (reads_drop) read_ptr <= read_skip;
-      used <= used + USED_W'(acc_read) - USED_W'(read_free)
+      alloc_pending <= acc_read;
+      used <= used + USED_W'(alloc_pending) - USED_W'(read_free)
           - (reads_drop ? USED_W'(drop_count) : '0);
     end
   end
@@ -316,8 +408,25 @@ module lyr_dma_tracker
 
   a_return_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_valid |-> pkt_valid[ret_slot] && pkt_pending[ret_slot] != '0)
+      ret_valid |-> pkt_valid[ret_slot] && pkt_returned[ret_slot] != pkt_reads[ret_slot])
   else $error("lyr_dma_tracker: read return for a packet with none pending");
+
+  a_cand_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid |-> pkt_valid[load_ptr] && pkt_complete[load_ptr] &&
+      pkt_returned[load_ptr] == pkt_reads[load_ptr] &&
+      cand_qpn == pkt_qpn[load_ptr] && cand_wqe_idx == pkt_wqe_idx[load_ptr] &&
+      cand_reads == pkt_reads[load_ptr] && cand_failed == pkt_failed[load_ptr] &&
+      cand_poisoned == pkt_poisoned[load_ptr])
+  else $error("lyr_dma_tracker: offered packet differs from its slot");
+
+  a_cand_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_ready == cand.ready)
+  else $error("lyr_dma_tracker: ready flag differs from the offered copy");
+
+  a_load_next :
+  assert property (@(posedge clk) disable iff (!rst_n) load_next == next_slot(load_ptr))
+  else $error("lyr_dma_tracker: load pointers out of step");
 
   a_load_ready :
   assert property (@(posedge clk) disable iff (!rst_n) cand_load |-> cand_valid)
@@ -333,7 +442,7 @@ module lyr_dma_tracker
   else $error("lyr_dma_tracker: region read or freed while none is used");
 
   a_used_range :
-  assert property (@(posedge clk) disable iff (!rst_n) used <= USED_W'(REGIONS))
+  assert property (@(posedge clk) disable iff (!rst_n) used + USED_W'(alloc_pending) <= USED_W'(REGIONS))
   else $error("lyr_dma_tracker: region count out of range");
 `endif
 

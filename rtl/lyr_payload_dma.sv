@@ -60,6 +60,13 @@ module lyr_payload_dma
   logic [      PKT_W-1:0] open_slot;
   logic [   REGION_W-1:0] new_region;
   logic                   acc_valid;
+  logic                   acc_first;
+  logic                   acc_last;
+  logic                   acc_inline;
+  logic [     LANE_W-1:0] acc_lane;
+  logic [      QPN_W-1:0] acc_qpn;
+  logic [     WIDX_W-1:0] acc_wqe_idx;
+  logic                   acc_is_rsp;
   logic [     LANE_W-1:0] acc_start;
   logic [     BEAT_W-1:0] acc_last_beat;
   logic [     BEAT_W-1:0] acc_last_chunk;
@@ -95,6 +102,13 @@ module lyr_payload_dma
       .open_slot     (open_slot),
       .new_region    (new_region),
       .acc_valid     (acc_valid),
+      .acc_first     (acc_first),
+      .acc_last      (acc_last),
+      .acc_inline    (acc_inline),
+      .acc_lane      (acc_lane),
+      .acc_qpn       (acc_qpn),
+      .acc_wqe_idx   (acc_wqe_idx),
+      .acc_is_rsp    (acc_is_rsp),
       .acc_start     (acc_start),
       .acc_last_beat (acc_last_beat),
       .acc_last_chunk(acc_last_chunk),
@@ -127,6 +141,7 @@ module lyr_payload_dma
   logic [    LANE_W:0] cand_tail;
   logic                cand_load;
   logic                pkt_done;
+  logic [    BEAT_W:0] inl_unclaimed;
   logic [REGION_W-1:0] read_region;
   logic [  LANE_W-1:0] read_start;
   logic [  BEAT_W-1:0] read_last_beat;
@@ -152,13 +167,13 @@ module lyr_payload_dma
       .open_slot      (open_slot),
       .new_region     (new_region),
       .acc_valid      (acc_valid),
-      .acc_first      (dma_cmd.first),
-      .acc_last       (dma_cmd.last),
-      .acc_inline     (dma_cmd.is_inline),
-      .acc_lane       (dma_cmd.lane),
-      .acc_qpn        (dma_cmd.qpn),
-      .acc_wqe_idx    (dma_cmd.wqe_idx),
-      .acc_is_rsp     (dma_cmd.is_rsp),
+      .acc_first      (acc_first),
+      .acc_last       (acc_last),
+      .acc_inline     (acc_inline),
+      .acc_lane       (acc_lane),
+      .acc_qpn        (acc_qpn),
+      .acc_wqe_idx    (acc_wqe_idx),
+      .acc_is_rsp     (acc_is_rsp),
       .acc_start      (acc_start),
       .acc_last_beat  (acc_last_beat),
       .acc_last_chunk (acc_last_chunk),
@@ -180,6 +195,7 @@ module lyr_payload_dma
       .cand_tail      (cand_tail),
       .cand_load      (cand_load),
       .pkt_done       (pkt_done),
+      .inl_unclaimed  (inl_unclaimed),
       .read_region    (read_region),
       .read_start     (read_start),
       .read_last_beat (read_last_beat),
@@ -254,6 +270,7 @@ module lyr_payload_dma
       .cand_tail      (cand_tail),
       .cand_load      (cand_load),
       .pkt_done       (pkt_done),
+      .inl_unclaimed  (inl_unclaimed),
       .read_region    (read_region),
       .read_start     (read_start),
       .read_last_beat (read_last_beat),

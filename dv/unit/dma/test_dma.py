@@ -13,6 +13,7 @@ TOPLEVEL = "lyr_payload_dma"
 SOURCES = [
     "rtl/lyr_pkg.sv",
     "rtl/lyr_fifo.sv",
+    "rtl/lyr_skid.sv",
     "rtl/lyr_ram_1r1w.sv",
     "rtl/lyr_dma_aligner.sv",
     "rtl/lyr_dma_rob.sv",
@@ -221,6 +222,7 @@ class DmaEnv:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.noise = random.Random(seed + 1000)
         self.memory = bytearray(self.rng.randbytes(MEMORY_SIZE))
         self.work = Workload(self.rng, self.memory)
         self.cycle = 0
@@ -317,6 +319,9 @@ class DmaEnv:
             self.r_offer = self.next_r_beat()
             if self.r_offer is not None:
                 dut.r.value = pack(R_FIELDS, self.r_offer)
+            else:
+                # idle cycles carry random R fields, which the DMA must ignore
+                dut.r.value = self.noise.getrandbits(sum(width for _, width in R_FIELDS))
         dut.r_valid.value = int(self.r_offer is not None)
 
     def next_r_beat(self):
@@ -546,6 +551,51 @@ async def test_full_resources(dut):
         await env.drain()
     dut._log.info(f"peak occupancy {env.peaks}")
     assert env.peaks == {"packet slots": 32, "regions": 48, "read tags": 32, "inline beats": 14}
+
+
+@cocotb.test()
+async def test_idle_read_channel(dut):
+    """R carries random ID, data, response and last in every cycle without rvalid, while
+    many bursts are open: only beats with rvalid may move a tag."""
+    env = DmaEnv(dut, 27)
+    busy_channels(env)
+    env.r_valid_chance = 0.25
+    env.interleave = 0.6
+    env.latency = (1, 200)
+    await env.reset()
+    rng = env.rng
+    packets = []
+    for _ in range(150 if FULL else 60):
+        if rng.random() < 0.5:
+            packets.append(env.work.sgl_packet(rng.randrange(16), [rng.randint(300, 4096)]))
+        else:
+            packets.append(env.work.random_packet(rng.randrange(16)))
+    env.submit(packets)
+    await env.run()
+    env.check_bubbles()
+    await env.drain()
+
+
+@cocotb.test()
+async def test_inline_trickle(dut):
+    """Runs of inline packets whose beats arrive slowly, so that a packet waits for its last
+    beat while the one before it claims beats from the same FIFO."""
+    env = DmaEnv(dut, 28)
+    env.inline_gap = 0.6
+    env.pay_ready_chance = 0.9
+    await env.reset()
+    rng = env.rng
+    packets = []
+    for _ in range(400 if FULL else 150):
+        if rng.random() < 0.85:
+            size = rng.choice((rng.randint(1, 64), rng.randint(1, 224)))
+            packets.append(env.work.inline_packet(rng.randrange(8), size))
+        else:
+            packets.append(env.work.sgl_packet(rng.randrange(8), [rng.randint(1, 96)]))
+    env.submit(packets)
+    await env.run()
+    env.check_bubbles()
+    await env.drain()
 
 
 @cocotb.test()
