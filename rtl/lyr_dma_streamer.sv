@@ -178,6 +178,8 @@ module lyr_dma_streamer
   logic                     chunk_in_ready;
   logic   [CHUNK_CNT_W-1:0] chunk_fill;
   logic   [CHUNK_CNT_W-1:0] fill_after;
+  logic                     fifo_valid;
+  logic                     fifo_ready;
   logic                     s1_push;
   logic                     credit;
   logic                     chunk_last;
@@ -191,7 +193,7 @@ module lyr_dma_streamer
 
   // Room for one more chunk behind the ones in flight, worked out a cycle
   // ahead so that issue starts from a flop.
-  assign fill_after = chunk_fill + CHUNK_CNT_W'(s1_push) - CHUNK_CNT_W'(chunk_valid && chunk_ready);
+  assign fill_after = chunk_fill + CHUNK_CNT_W'(s1_push) - CHUNK_CNT_W'(fifo_valid && fifo_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit <= 1'b1;
@@ -342,6 +344,7 @@ module lyr_dma_streamer
   logic                     s1_flip;
   chunk_ctrl_t              s1_ctrl;
   chunk_t                   chunk_push;
+  chunk_t                   fifo_chunk;
   chunk_t                   chunk_out;
   logic        [DATA_W-1:0] ram_data;
 
@@ -391,10 +394,24 @@ module lyr_dma_streamer
       .in_valid (s1_push),
       .in_data  (chunk_push),
       .in_ready (chunk_in_ready),
+      .out_valid(fifo_valid),
+      .out_data (fifo_chunk),
+      .out_ready(fifo_ready),
+      .count    (chunk_fill)
+  );
+
+  // chunks leave from flops, clear of the FIFO's read multiplexer
+  lyr_skid #(
+      .T(chunk_t)
+  ) u_chunk_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_valid),
+      .in_data  (fifo_chunk),
+      .in_ready (fifo_ready),
       .out_valid(chunk_valid),
       .out_data (chunk_out),
-      .out_ready(chunk_ready),
-      .count    (chunk_fill)
+      .out_ready(chunk_ready)
   );
 
   assign chunk_data  = chunk_out.data;
@@ -435,8 +452,8 @@ module lyr_dma_streamer
     end
   end
 
-  assign busy = (state != ST_IDLE) || s1_push || s1_discard || chunk_valid || (inl_count != '0) ||
-      rd_err_valid;
+  assign busy = (state != ST_IDLE) || s1_push || s1_discard || fifo_valid || chunk_valid ||
+      (inl_count != '0) || rd_err_valid;
 
   // ===========================================================================
   // Assertions
