@@ -473,6 +473,7 @@ module lyr_rnic_tx
       .clk             (unit_clk[CG_SEG]),
       .rst_n           (rst_n_sync),
       .active          (unit_active[CG_SEG]),
+      .ackreq_mask     (ackreq_mask),
       .grant_valid     (grant_valid),
       .grant           (grant),
       .grant_ready     (grant_ready),

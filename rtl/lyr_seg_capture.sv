@@ -68,8 +68,19 @@ module lyr_seg_capture
                         ctx_word.retry_cnt, ctx_word.timeout, ctx_word.ring_log_size,
                         ctx_word.ring_base, ctx_word.cqn, ctx_word.weight, ctx_word.state};
 
-  // The front end never has more context reads out than this FIFO holds.
+  // Decide adds on the context word in the cycle it takes it, so the word at the head is held
+  // in a skid of its own. A word that finds the FIFO empty goes straight to the skid, which
+  // keeps the latency of a plain FIFO. The front end never has more context reads out than the
+  // FIFO holds.
   logic [$clog2(SEG_CTX + 1)-1:0] ctx_count_unused;
+  logic                           ctx_bypass;
+  logic                           ctx_queued_valid;
+  ctx_t                           ctx_queued;
+  logic                           ctx_head_valid;
+  ctx_t                           ctx_head;
+  logic                           ctx_head_ready;
+
+  assign ctx_bypass = qpc_rsp_valid && !ctx_queued_valid && ctx_head_ready;
 
   lyr_fifo #(
       .T    (ctx_t),
@@ -77,13 +88,29 @@ module lyr_seg_capture
   ) u_ctx (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (qpc_rsp_valid),
+      .in_valid (qpc_rsp_valid && !ctx_bypass),
       .in_data  (ctx_in),
       .in_ready (ctx_in_ready),
+      .out_valid(ctx_queued_valid),
+      .out_data (ctx_queued),
+      .out_ready(ctx_head_ready),
+      .count    (ctx_count_unused)
+  );
+
+  assign ctx_head_valid = ctx_queued_valid || ctx_bypass;
+  assign ctx_head       = ctx_queued_valid ? ctx_queued : ctx_in;
+
+  lyr_skid #(
+      .T(ctx_t)
+  ) u_ctx_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ctx_head_valid),
+      .in_data  (ctx_head),
+      .in_ready (ctx_head_ready),
       .out_valid(ctx_valid),
       .out_data (ctx),
-      .out_ready(ctx_pop),
-      .count    (ctx_count_unused)
+      .out_ready(ctx_pop)
   );
 
   // ===========================================================================
@@ -133,10 +160,12 @@ module lyr_seg_capture
   logic      [SEG_ENTRIES-1:0] head_valid;
   wqe_info_t                   info_mem   [SEG_ENTRIES];
   logic                        beat_in;
+  logic                        head_write;
   logic                        unused_wqe;
 
   assign wqe_ready = run;
   assign beat_in   = wqe_valid && wqe_ready;
+  assign head_write = beat_in && (wqe.beat == '0);
 
   assign wram_we    = beat_in && (wqe.beat != '0);
   assign wram_waddr = {cap_ptr, wqe.beat};
@@ -156,7 +185,7 @@ module lyr_seg_capture
         head_valid[dec_ptr] <= 1'b0;
         dec_ptr             <= dec_ptr + 1'b1;
       end
-      if (beat_in && (wqe.beat == '0)) head_valid[cap_ptr] <= 1'b1;
+      if (head_write) head_valid[cap_ptr] <= 1'b1;
 
       if (entry_free) begin
         data_ready[free_ptr] <= 1'b0;
@@ -170,14 +199,26 @@ module lyr_seg_capture
   end
 
   always_ff @(posedge clk) begin
-    if (beat_in && (wqe.beat == '0)) info_mem[cap_ptr] <= head_info;
+    if (head_write) info_mem[cap_ptr] <= head_info;
+  end
+
+  // The entry Decide reads next is copied to a register a cycle ahead, so Decide's adders start
+  // from flops. A head written in the same cycle is copied from the beat itself.
+  logic      [SEG_ENTRY_W-1:0] dec_next;
+  wqe_info_t                   info_next;
+
+  assign dec_next = info_pop ? dec_ptr + 1'b1 : dec_ptr;
+
+  always_ff @(posedge clk) begin
+    if (info_pop || head_write)
+      info_next <= (head_write && (cap_ptr == dec_next)) ? head_info : info_mem[dec_next];
   end
 
   assign info_valid = head_valid[dec_ptr];
-  assign info       = info_mem[dec_ptr];
+  assign info       = info_next;
   assign info_entry = dec_ptr;
 
-  assign busy       = ctx_valid || (head_valid != '0) || (data_ready != '0);
+  assign busy       = ctx_valid || ctx_queued_valid || (head_valid != '0) || (data_ready != '0);
 
   // ===========================================================================
   // Assertions
@@ -185,15 +226,18 @@ module lyr_seg_capture
 
 `ifndef SYNTHESIS
   a_ctx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> ctx_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> ctx_bypass || ctx_in_ready)
   else $error("lyr_seg_capture: context word arrived with no room");
   a_info_pop :
   assert property (@(posedge clk) disable iff (!rst_n) info_pop |-> info_valid)
   else $error("lyr_seg_capture: Decide took a WQE that is not here");
   a_head_once :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_in && (wqe.beat == '0) |->
+  assert property (@(posedge clk) disable iff (!rst_n) head_write |->
       !head_valid[cap_ptr] && !data_ready[cap_ptr])
   else $error("lyr_seg_capture: WQE written over a staged entry");
+  a_info_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) info_valid |-> info == info_mem[dec_ptr])
+  else $error("lyr_seg_capture: head WQE copy out of step with its entry");
   a_free_order :
   assert property (@(posedge clk) disable iff (!rst_n) entry_free |-> data_ready[free_ptr])
   else $error("lyr_seg_capture: entry freed before its beats arrived");

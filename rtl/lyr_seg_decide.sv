@@ -10,6 +10,9 @@ module lyr_seg_decide
     input  logic rst_n,
     output logic busy,
 
+    // PSN bits that must all be ones for AckReq inside a message
+    input logic [ACKREQ_W-1:0] ackreq_mask,
+
     // tokens, context words and head WQEs, all in grant order
     input  logic                        tok_valid,
     input  token_t                      tok,
@@ -57,16 +60,16 @@ module lyr_seg_decide
     logic [SEG_ENTRY_W-1:0] entry;
     logic [3:0]             shift;
     logic [PAY_OFS_W-1:0]   mtu;
-    logic [LEN_W:0]         rem;       // length minus offset, bit 32 set if negative
+    logic [LEN_W:0]         rem;         // length minus offset, bit 32 set if negative
     logic [LEN_W-1:0]       rem_m1;
     logic [LEN_W-1:0]       ofs;
     logic [LEN_W-1:0]       ofs_mtu;
     logic [PSN_W-1:0]       psn_inc;
-    logic [PSN_W-1:0]       span;      // packets of the message minus one
-    logic [LEN_W:0]         addr_lo;   // with carry
+    logic [PSN_W-1:0]       span;        // packets of the message minus one, 0 if empty
+    logic [LEN_W:0]         addr_lo;     // with carry
     logic [31:0]            addr_hi;
     logic                   first;
-    logic                   len_zero;
+    logic                   psn_ackreq;
     logic [WIDX_W-1:0]      wqe_next;
   } stage_a_t;
 
@@ -89,38 +92,45 @@ module lyr_seg_decide
   logic                    is_rsp_in;
   logic        [LEN_W-1:0] len_in;
   logic        [LEN_W-1:0] ofs_in;
-  logic        [     63:0] base_in;
+  logic        [     31:0] base_hi_in;
   logic        [      2:0] pmtu_in;
   logic        [LEN_W-1:0] len_m1_in;
+  logic        [  LEN_W:0] addr_rsp;
+  logic        [  LEN_W:0] addr_req;
 
   read_state_e             rd_state;
 
-  assign is_rsp_in = tok.kind == TK_RESPONSE;
-  assign len_in    = is_rsp_in ? tok.cmd.length : info.length;
-  assign ofs_in    = is_rsp_in ? tok.rsp_ofs : ctx.send.msg_ofs;
-  assign base_in   = is_rsp_in ? tok.cmd.addr : info.remote_addr;
-  assign pmtu_in   = pmtu_legal(ctx.pmtu);
-  assign len_m1_in = len_in - 1'b1;
+  assign is_rsp_in  = tok.kind == TK_RESPONSE;
+  assign len_in     = is_rsp_in ? tok.cmd.length : info.length;
+  assign ofs_in     = is_rsp_in ? tok.rsp_ofs : ctx.send.msg_ofs;
+  assign base_hi_in = is_rsp_in ? tok.cmd.addr[63:32] : info.remote_addr[63:32];
+  assign pmtu_in    = pmtu_legal(ctx.pmtu);
+  assign len_m1_in  = LEN_W'(add_prefix(len_in, '1, 1'b0));
+
+  // The address sum is formed for both token kinds and picked after, because the kind select
+  // reaches every bit of the operands and would otherwise sit in front of the carry chain.
+  assign addr_rsp   = add_prefix(tok.cmd.addr[31:0], tok.rsp_ofs, 1'b0);
+  assign addr_req   = add_prefix(info.remote_addr[31:0], ctx.send.msg_ofs, 1'b0);
 
   always_comb begin
-    a_next          = '0;
-    a_next.tok      = tok;
-    a_next.ctx      = ctx;
-    a_next.info     = info;
-    a_next.entry    = info_entry;
-    a_next.shift    = mtu_shift(pmtu_in);
-    a_next.mtu      = mtu_bytes(pmtu_in);
-    a_next.rem      = {1'b0, len_in} - {1'b0, ofs_in};
-    a_next.rem_m1   = len_in + ~ofs_in;  // length minus offset minus one, one adder
-    a_next.ofs      = ofs_in;
-    a_next.ofs_mtu  = ofs_in + LEN_W'(mtu_bytes(pmtu_in));
-    a_next.psn_inc  = ctx.send.psn + 1'b1;
-    a_next.span     = PSN_W'(len_m1_in >> mtu_shift(pmtu_in));
-    a_next.addr_lo  = {1'b0, base_in[31:0]} + {1'b0, ofs_in};
-    a_next.addr_hi  = base_in[63:32];
-    a_next.first    = ofs_in == '0;
-    a_next.len_zero = len_in == '0;
-    a_next.wqe_next = info.wqe_idx + WIDX_W'(info.slots);
+    a_next            = '0;
+    a_next.tok        = tok;
+    a_next.ctx        = ctx;
+    a_next.info       = info;
+    a_next.entry      = info_entry;
+    a_next.shift      = mtu_shift(pmtu_in);
+    a_next.mtu        = mtu_bytes(pmtu_in);
+    a_next.rem        = sub_prefix(len_in, ofs_in);
+    a_next.rem_m1     = LEN_W'(add_prefix(len_in, ~ofs_in, 1'b0));  // minus one, one adder
+    a_next.ofs        = ofs_in;
+    a_next.ofs_mtu    = LEN_W'(add_prefix(ofs_in, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
+    a_next.psn_inc    = ctx.send.psn + 1'b1;
+    a_next.span       = (len_in == '0) ? '0 : PSN_W'(len_m1_in >> mtu_shift(pmtu_in));
+    a_next.addr_lo    = is_rsp_in ? addr_rsp : addr_req;
+    a_next.addr_hi    = base_hi_in;
+    a_next.first      = ofs_in == '0;
+    a_next.psn_ackreq = (ctx.send.psn[ACKREQ_W-1:0] & ackreq_mask) == ackreq_mask;
+    a_next.wqe_next   = info.wqe_idx + WIDX_W'(info.slots);
   end
 
   always_comb begin
@@ -184,11 +194,11 @@ module lyr_seg_decide
   assign pay          = last ? rem[PAY_OFS_W-1:0] : a.mtu;
   assign pad          = 2'd0 - pay[1:0];
 
-  assign addr_hi      = a.addr_hi + 32'(a.addr_lo[LEN_W]);
+  assign addr_hi      = LEN_W'(add_prefix(a.addr_hi, '0, a.addr_lo[LEN_W]));
   assign addr_ofs     = {addr_hi, a.addr_lo[LEN_W-1:0]};
 
   assign psn          = is_rsp ? a.tok.rsp_psn : a.ctx.send.psn;
-  assign last_psn_msg = a.ctx.send.psn + (a.len_zero ? '0 : a.span);
+  assign last_psn_msg = PSN_W'(add_prefix(LEN_W'(a.ctx.send.psn), LEN_W'(a.span), 1'b0));
 
   always_comb begin
     unique case ({
@@ -209,24 +219,26 @@ module lyr_seg_decide
   logic [      7:0] rd_want;
   logic [      8:0] rd_got;
   logic [     20:0] rd_limit;
+  logic [     20:0] rd_limit_next;
   logic [PSN_W-1:0] rd_psn_next;
   logic [PSN_W-1:0] rd_last_psn;
   logic             rd_done;
   logic [LEN_W-1:0] rd_chunk;
   logic [LEN_W-1:0] rd_ofs_next;
 
-  assign rd_quot     = PSN_W'(a.rem_m1 >> a.shift);
-  assign rd_want     = (rem == '0) ? 8'd0 : ((rd_quot[PSN_W-1:8] != '0) ? 8'hFF : rd_quot[7:0]);
+  assign rd_quot       = PSN_W'(a.rem_m1 >> a.shift);
+  assign rd_want       = (rem == '0) ? 8'd0 : ((rd_quot[PSN_W-1:8] != '0) ? 8'hFF : rd_quot[7:0]);
 
-  assign rd_done     = {11'd0, rd_limit} >= rem;
-  assign rd_chunk    = rd_done ? rem : {11'd0, rd_limit};
-  assign rd_ofs_next = a.ofs + {11'd0, rd_limit};
+  assign rd_limit_next = 21'(({12'd0, rd_got} + 21'd1) << a.shift);
+  assign rd_chunk      = rd_done ? rem : LEN_W'(rd_limit);
+  assign rd_ofs_next   = LEN_W'(add_prefix(a.ofs, LEN_W'(rd_limit), 1'b0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_state       <= RD_IDLE;
       rd_got         <= '0;
       rd_limit       <= '0;
+      rd_done        <= 1'b0;
       rd_psn_next    <= '0;
       rd_last_psn    <= '0;
       cred_req_valid <= 1'b0;
@@ -251,9 +263,10 @@ module lyr_seg_decide
           end
         end
         RD_LIMIT: begin
-          rd_limit    <= 21'(({12'd0, rd_got} + 21'd1) << a.shift);
-          rd_psn_next <= a.ctx.send.psn + PSN_W'(rd_got) + 1'b1;
-          rd_last_psn <= a.ctx.send.psn + PSN_W'(rd_got);
+          rd_limit    <= rd_limit_next;
+          rd_done     <= !less_prefix(LEN_W'(rd_limit_next), rem);
+          rd_psn_next <= PSN_W'(add_prefix(LEN_W'(a.ctx.send.psn), LEN_W'(rd_got), 1'b1));
+          rd_last_psn <= PSN_W'(add_prefix(LEN_W'(a.ctx.send.psn), LEN_W'(rd_got), 1'b0));
           rd_state    <= RD_FINAL;
         end
         RD_FINAL: begin
@@ -272,8 +285,11 @@ module lyr_seg_decide
   // Outputs
   // ===========================================================================
 
+  // Every request packet waits for room in the early check-in queue, whether it checks in early
+  // or not. Whether it does depends on the length left, which settles too late to steer the
+  // stage.
   assign out_ok   = !is_read_pkt || (rd_state == RD_FINAL);
-  assign a_leave  = a_valid && out_ok && wd_ready && sd_ready && (!early_ci || ci_ready);
+  assign a_leave  = a_valid && out_ok && wd_ready && sd_ready && (!is_pkt || ci_ready);
 
   // both queues take the packet in the same cycle, or neither does
   assign wd_valid = a_leave;
@@ -390,7 +406,7 @@ module lyr_seg_decide
       sd.hdr.reth_rkey = a.info.rkey;
       sd.hdr.reth_len  = a.info.length;
       sd.hdr.se        = !is_write && last && a.info.solicited;
-      sd.hdr.ackreq    = last || (a.ctx.send.psn[1:0] == 2'b11);
+      sd.hdr.ackreq    = last || a.psn_ackreq;
       sd.hdr.pay_len   = pay;
       sd.hdr.pad       = pad;
       wd.lane          = 5'(sd.hdr.has_reth ? HDR_LEN_RETH : HDR_LEN_BTH);
@@ -436,6 +452,10 @@ module lyr_seg_decide
   assert property (@(posedge clk) disable iff (!rst_n) cred_rsp_valid |->
       cred_rsp.got <= cred_req.want)
   else $error("lyr_seg_decide: more credits granted than asked for");
+  a_rd_done :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid && (rd_state == RD_FINAL) |->
+      rd_done == ({11'd0, rd_limit} >= rem))
+  else $error("lyr_seg_decide: Read request end misjudged");
   a_rsp_first :
   assert property (@(posedge clk) disable iff (!rst_n) a_valid && is_rsp |->
       a.tok.rsp_first == a.first)

@@ -104,6 +104,7 @@ module lyr_seg_front
   logic                       rc_wait_mtu;
   logic       [PAY_OFS_W-1:0] rc_mtu;
   logic       [      LEN_W:0] rc_ofs;
+  logic       [    LEN_W+1:0] rc_rest;
   logic       [    PSN_W-1:0] rc_psn;
   logic                       rc_load;
 
@@ -113,7 +114,9 @@ module lyr_seg_front
   logic                       rc_closing;
   logic                       rsp_go;
 
-  assign rc_more      = rc_first || (rc_ofs < {1'b0, rc_cmd.length});
+  // The length left past the offset is kept as a signed register, so the test for more packets is
+  // a sign and a zero check and no compare chain reaches the queue count.
+  assign rc_more      = rc_first || (!rc_rest[LEN_W+1] && (rc_rest != '0));
   assign rc_single    = !rc_cmd.is_read || (rc_cmd.length <= LEN_W'(MIN_MTU));
   assign rc_exhausted = rc_valid && !rc_wait_mtu && !rc_more;
   assign rc_closing   = rc_exhausted || (rsp_go && rc_first && rc_single);
@@ -129,6 +132,7 @@ module lyr_seg_front
       rc_cmd      <= '0;
       rc_mtu      <= '0;
       rc_ofs      <= '0;
+      rc_rest     <= '0;
       rc_psn      <= '0;
     end else begin
       rc_load <= rq_re;
@@ -139,6 +143,7 @@ module lyr_seg_front
         rc_first    <= 1'b1;
         rc_wait_mtu <= 1'b0;
         rc_ofs      <= '0;
+        rc_rest     <= (LEN_W + 2)'(rq_cmd.length);
         rc_psn      <= rq_cmd.psn;
       end else if (rc_closing) begin
         rc_valid <= 1'b0;
@@ -148,7 +153,8 @@ module lyr_seg_front
           rc_first    <= 1'b0;
           rc_wait_mtu <= 1'b1;
         end else begin
-          rc_ofs <= rc_ofs + (LEN_W + 1)'(rc_mtu);
+          rc_ofs  <= rc_ofs + (LEN_W + 1)'(rc_mtu);
+          rc_rest <= rc_rest - (LEN_W + 2)'(rc_mtu);
         end
       end
 
@@ -158,6 +164,7 @@ module lyr_seg_front
         rc_wait_mtu <= 1'b0;
         rc_mtu      <= mtu_bytes(pmtu_legal(mtu_pmtu));
         rc_ofs      <= (LEN_W + 1)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
+        rc_rest     <= (LEN_W + 2)'(rc_cmd.length) - (LEN_W + 2)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
       end
     end
   end
@@ -166,26 +173,34 @@ module lyr_seg_front
   // Arbitration
   // ===========================================================================
 
-  logic                   co_pend;
-  logic                   hr_pend;
-  logic                   co_free;
-  logic                   hr_free;
-  logic                   tok_in_ready;
-  logic   [CTX_CNT_W-1:0] ctx_used;
-  logic   [ENT_CNT_W-1:0] ent_used;
-  logic                   ctx_room;
-  logic                   ent_room;
-  logic                   gnt_hold;
-  logic                   gnt_can;
-  logic                   rsp_can;
-  logic                   rsp_turn;
-  logic                   gnt_go;
-  logic                   gnt_packet;
-  token_t                 tok_in;
+  typedef struct packed {
+    qpc_op_e          op;
+    logic [QPN_W-1:0] qpn;
+  } co_req_t;
+
+  logic                    co_in_valid;
+  co_req_t                 co_in;
+  logic                    co_in_ready;
+
+  logic                    hr_pend;
+  logic                    co_free;
+  logic                    hr_free;
+  logic                    tok_in_ready;
+  logic    [CTX_CNT_W-1:0] ctx_used;
+  logic    [ENT_CNT_W-1:0] ent_used;
+  logic                    ctx_room;
+  logic                    ent_room;
+  logic                    gnt_hold;
+  logic                    gnt_can;
+  logic                    rsp_can;
+  logic                    rsp_turn;
+  logic                    gnt_go;
+  logic                    gnt_packet;
+  token_t                  tok_in;
 
   // Context words and WQE beats are taken as they come, so a grant goes out only with room
   // for both. A stalled WQE stream could hold up the prefetch unit's release path.
-  assign co_free     = !co_pend || qpc_co_ready;
+  assign co_free     = co_in_ready;
   assign hr_free     = !hr_pend || head_req_ready;
   assign ctx_room    = ctx_used != CTX_CNT_W'(SEG_CTX);
   assign ent_room    = ent_used != ENT_CNT_W'(SEG_ENTRIES);
@@ -216,7 +231,10 @@ module lyr_seg_front
     end
   end
 
-  logic [$clog2(SEG_TOKENS + 1)-1:0] token_count_unused;
+  logic   [$clog2(SEG_TOKENS + 1)-1:0] token_count_unused;
+  logic                                tok_queued_valid;
+  token_t                              tok_queued;
+  logic                                tok_queued_ready;
 
   lyr_fifo #(
       .T    (token_t),
@@ -227,41 +245,102 @@ module lyr_seg_front
       .in_valid (gnt_go || rsp_go),
       .in_data  (tok_in),
       .in_ready (tok_in_ready),
+      .out_valid(tok_queued_valid),
+      .out_data (tok_queued),
+      .out_ready(tok_queued_ready),
+      .count    (token_count_unused)
+  );
+
+  // Decide starts its arithmetic from the token, so the token is handed over from flops. The
+  // extra cycle is hidden behind the context read that every token waits for.
+  lyr_skid #(
+      .T(token_t)
+  ) u_tok_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tok_queued_valid),
+      .in_data  (tok_queued),
+      .in_ready (tok_queued_ready),
       .out_valid(tok_valid),
       .out_data (tok),
-      .out_ready(tok_ready),
-      .count    (token_count_unused)
+      .out_ready(tok_ready)
   );
 
   // ===========================================================================
   // Context and head WQE requests
   // ===========================================================================
 
+  assign co_in_valid = gnt_packet || rsp_go;
+  assign co_in.op    = gnt_packet ? QPC_CHECKOUT : QPC_READ;
+  assign co_in.qpn   = gnt_packet ? grant.qpn : rc_cmd.qpn;
+
+  // The store's ready settles late in the cycle, so it reaches only two flops. Requests go to
+  // two queues in turn and are offered in the same turn. A queue whose head was taken is popped
+  // in the next cycle, while the other queue is offered.
+  localparam int CO_QUEUES = 2;
+
+  logic    [CO_QUEUES-1:0] co_queue_ready;
+  logic    [CO_QUEUES-1:0] co_queue_valid;
+  co_req_t                 co_queue_head  [CO_QUEUES];
+  logic                    co_wr_sel;
+  logic                    co_rd_sel;
+  logic                    co_taken;
+  logic                    co_taken_q;
+
+  for (genvar q = 0; q < CO_QUEUES; q++) begin : g_co_queue
+    logic [1:0] count_unused;
+
+    lyr_fifo #(
+        .T    (co_req_t),
+        .DEPTH(2)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (co_in_valid && (co_wr_sel == 1'(q))),
+        .in_data  (co_in),
+        .in_ready (co_queue_ready[q]),
+        .out_valid(co_queue_valid[q]),
+        .out_data (co_queue_head[q]),
+        .out_ready(co_taken_q && (co_rd_sel != 1'(q))),
+        .count    (count_unused)
+    );
+  end
+
+  assign co_in_ready  = co_queue_ready[co_wr_sel];
+  assign qpc_co_valid = co_queue_valid[co_rd_sel];
+  assign co_taken     = qpc_co_valid && qpc_co_ready;
+
+  always_comb begin
+    qpc_co     = '0;
+    qpc_co.op  = co_queue_head[co_rd_sel].op;
+    qpc_co.qpn = co_queue_head[co_rd_sel].qpn;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      co_pend  <= 1'b0;
+      co_wr_sel  <= 1'b0;
+      co_rd_sel  <= 1'b0;
+      co_taken_q <= 1'b0;
+    end else begin
+      co_taken_q <= co_taken;
+      if (co_taken) co_rd_sel <= !co_rd_sel;
+      if (co_in_valid && co_in_ready) co_wr_sel <= !co_wr_sel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       hr_pend  <= 1'b0;
-      qpc_co   <= '0;
       head_req <= '0;
       rsp_turn <= 1'b0;
       ctx_used <= '0;
       ent_used <= '0;
     end else begin
       if (gnt_packet) begin
-        co_pend      <= 1'b1;
-        qpc_co.op    <= QPC_CHECKOUT;
-        qpc_co.qpn   <= grant.qpn;
         hr_pend      <= 1'b1;
         head_req.qpn <= grant.qpn;
-      end else begin
-        if (rsp_go) begin
-          co_pend    <= 1'b1;
-          qpc_co.op  <= QPC_READ;
-          qpc_co.qpn <= rc_cmd.qpn;
-        end else if (qpc_co_ready) begin
-          co_pend <= 1'b0;
-        end
-        if (head_req_ready) hr_pend <= 1'b0;
+      end else if (head_req_ready) begin
+        hr_pend <= 1'b0;
       end
 
       if (gnt_go) rsp_turn <= 1'b1;
@@ -272,17 +351,20 @@ module lyr_seg_front
     end
   end
 
-  assign qpc_co_valid = co_pend;
   assign head_req_valid = hr_pend;
 
-  assign busy = co_pend || hr_pend || tok_valid || rc_valid || rc_load || (rq_count != '0)
-      || (ctx_used != '0) || (ent_used != '0);
+  assign busy = (co_queue_valid != '0) || hr_pend || tok_queued_valid || tok_valid || rc_valid
+      || rc_load || (rq_count != '0) || (ctx_used != '0) || (ent_used != '0);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_rc_rest :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |->
+      rc_rest == (LEN_W + 2)'(rc_cmd.length) - (LEN_W + 2)'(rc_ofs))
+  else $error("lyr_seg_front: response length left out of step with the offset");
   a_co_hold :
   assert property (@(posedge clk) disable iff (!rst_n) qpc_co_valid && !qpc_co_ready |=>
       qpc_co_valid && $stable(
@@ -295,6 +377,9 @@ module lyr_seg_front
       head_req
   ))
   else $error("lyr_seg_front: head request changed before it was taken");
+  a_co_order :
+  assert property (@(posedge clk) disable iff (!rst_n) co_taken_q |-> co_queue_valid[!co_rd_sel])
+  else $error("lyr_seg_front: context request queue popped while empty");
   a_grant_kind :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |->
       grant.kind inside {GNT_PACKET, GNT_HOLD_ACK})

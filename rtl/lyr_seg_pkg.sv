@@ -24,6 +24,7 @@ package lyr_seg_pkg;
   localparam int INLINE_MAX = 224;
   localparam int READ_BYTES = 512;
   localparam int MIN_MTU = 256;
+  localparam int ACKREQ_W = 12;
 
   // ===========================================================================
   // Front end to Decide
@@ -151,6 +152,52 @@ package lyr_seg_pkg;
   // ===========================================================================
   // Helpers
   // ===========================================================================
+
+  // Synthesis can map + to a ripple chain, and a 32-bit ripple leaves no room in the stage for
+  // the logic around it. The wide sums of the segmenter are written as a parallel-prefix adder
+  // instead, so that synthesis starts from a shallow structure.
+  function automatic logic [LEN_W:0] add_prefix(input logic [LEN_W-1:0] a,
+                                                input logic [LEN_W-1:0] b, input logic carry);
+    logic [LEN_W-1:0] half_sum;
+    logic [LEN_W-1:0] group_gen;
+    logic [LEN_W-1:0] group_prop;
+    logic [LEN_W-1:0] next_gen;
+    logic [LEN_W-1:0] next_prop;
+    logic [  LEN_W:0] carries;
+    half_sum     = a ^ b;
+    group_gen    = a & b;
+    group_prop   = half_sum;
+    group_gen[0] = group_gen[0] | (half_sum[0] & carry);
+    for (int span = 1; span < LEN_W; span = span * 2) begin
+      for (int i = 0; i < LEN_W; i++) begin
+        if (i >= span) begin
+          next_gen[i]  = group_gen[i] | (group_prop[i] & group_gen[i-span]);
+          next_prop[i] = group_prop[i] & group_prop[i-span];
+        end else begin
+          next_gen[i]  = group_gen[i];
+          next_prop[i] = group_prop[i];
+        end
+      end
+      group_gen  = next_gen;
+      group_prop = next_prop;
+    end
+    carries    = {group_gen, carry};
+    add_prefix = {carries[LEN_W], half_sum ^ carries[LEN_W-1:0]};
+  endfunction
+
+  // a minus b, with bit 32 set when the difference is negative
+  function automatic logic [LEN_W:0] sub_prefix(input logic [LEN_W-1:0] a,
+                                                input logic [LEN_W-1:0] b);
+    logic [LEN_W:0] sum;
+    sum        = add_prefix(a, ~b, 1'b1);
+    sub_prefix = {~sum[LEN_W], sum[LEN_W-1:0]};
+  endfunction
+
+  function automatic logic less_prefix(input logic [LEN_W-1:0] a, input logic [LEN_W-1:0] b);
+    logic [LEN_W:0] sum;
+    sum         = add_prefix(a, ~b, 1'b1);
+    less_prefix = ~sum[LEN_W];
+  endfunction
 
   // Path MTU codes outside 1..5 are taken as the nearest legal size.
   function automatic logic [2:0] pmtu_legal(input logic [2:0] pmtu);

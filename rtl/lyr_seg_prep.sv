@@ -28,10 +28,17 @@ module lyr_seg_prep
     input  logic        st_ready
 );
 
-  typedef enum logic {
+  // A packet that starts inside an SGE adds its offset in two halves, the low half as the SGE
+  // is read and the high half from registers in the next cycle. Whether the offset reaches past
+  // the SGE is read from the registered difference a cycle later still, so no adder steers the
+  // scan.
+  typedef enum logic [1:0] {
     PH_SCAN,
+    PH_HIGH,
     PH_ADDR
   } phase_e;
+
+  localparam int HALF_W = LEN_W / 2;
 
   // ===========================================================================
   // Packet in preparation
@@ -48,13 +55,22 @@ module lyr_seg_prep
   sge_pos_t                    p_pos;
   logic       [       LEN_W:0] p_addr_lo;
   logic       [          31:0] p_addr_hi;
+  logic       [          31:0] p_addr_hi_inc;
+  logic       [       LEN_W:0] p_diff;
+  sge_t                        p_raw;
+  logic       [      HALF_W:0] p_addr_low;
+  logic       [      HALF_W:0] p_diff_low;
+  logic       [      HALF_W:0] p_left_low;
+  logic       [      HALF_W:0] addr_high;
+  logic       [      HALF_W:0] diff_high;
+  logic       [    HALF_W-1:0] left_high;
 
   logic       [    DATA_W-1:0] beat_now;
   sge_t                        raw;
   logic                        open;
-  logic       [       LEN_W:0] diff;
   logic                        skip;
   logic                        scanning;
+  logic                        high;
   logic                        out_now;
   logic                        p_leave;
   logic                        p_read;
@@ -64,11 +80,31 @@ module lyr_seg_prep
   logic                        take;
 
   assign beat_now = p_fresh ? rdata : p_beat;
-  assign raw      = sge_t'(p_sge[0] ? beat_now[DATA_W-1:DATA_W/2] : beat_now[DATA_W/2-1:0]);
-  assign open     = p_sge >= p_desc.last_sge;
-  assign diff     = {1'b0, p_ofs} - {1'b0, raw.length};
+  assign raw = sge_t'(p_sge[0] ? beat_now[DATA_W-1:DATA_W/2] : beat_now[DATA_W/2-1:0]);
+
+  // The low halves are summed for the RAM beat and the held beat alike and picked after, because
+  // p_fresh selects a whole beat and would otherwise sit in front of the carry chains.
+  sge_t            raw_src     [2];
+  logic [HALF_W:0] addr_low_src[2];
+  logic [HALF_W:0] diff_low_src[2];
+  logic [HALF_W:0] left_low_src[2];
+
+  assign raw_src[0] = sge_t'(p_sge[0] ? p_beat[DATA_W-1:DATA_W/2] : p_beat[DATA_W/2-1:0]);
+  assign raw_src[1] = sge_t'(p_sge[0] ? rdata[DATA_W-1:DATA_W/2] : rdata[DATA_W/2-1:0]);
+
+  for (genvar k = 0; k < 2; k++) begin : g_low_sums
+    assign addr_low_src[k] = {1'b0, raw_src[k].addr[HALF_W-1:0]} + {1'b0, p_ofs[HALF_W-1:0]};
+    assign diff_low_src[k] = {1'b0, p_ofs[HALF_W-1:0]} - {1'b0, raw_src[k].length[HALF_W-1:0]};
+    assign left_low_src[k] = {1'b0, raw_src[k].length[HALF_W-1:0]} - {1'b0, p_ofs[HALF_W-1:0]};
+  end
+
+  assign open = p_sge >= p_desc.last_sge;
   assign scanning = p_valid && (p_desc.mode == WM_SGL) && (p_phase == PH_SCAN) && !p_need_read;
-  assign skip     = scanning && (p_ofs != '0) && !diff[LEN_W] && !open;
+  assign high = p_valid && (p_desc.mode == WM_SGL) && (p_phase == PH_HIGH);
+
+  // the offset reaches past this SGE, which only a rewound send state leaves
+  assign skip     = p_valid && (p_desc.mode == WM_SGL) && (p_phase == PH_ADDR) && !p_diff[LEN_W]
+      && !p_pos.open;
 
   // ===========================================================================
   // Output
@@ -78,8 +114,8 @@ module lyr_seg_prep
     out_now = 1'b0;
     if (p_valid && !p_need_read) begin
       if (p_desc.mode != WM_SGL) out_now = 1'b1;
-      else if (p_phase == PH_ADDR) out_now = 1'b1;
-      else out_now = p_ofs == '0;
+      else if (p_phase == PH_ADDR) out_now = !skip;
+      else if (p_phase == PH_SCAN) out_now = p_ofs == '0;
     end
   end
 
@@ -96,7 +132,7 @@ module lyr_seg_prep
       WM_SGL: begin
         if (p_phase == PH_ADDR) begin
           st.pos      = p_pos;
-          st.pos.addr = {p_addr_hi + 32'(p_addr_lo[LEN_W]), p_addr_lo[LEN_W-1:0]};
+          st.pos.addr = {p_addr_lo[LEN_W] ? p_addr_hi_inc : p_addr_hi, p_addr_lo[LEN_W-1:0]};
         end else begin
           st.pos.addr   = raw.addr;
           st.pos.left   = raw.length;
@@ -168,10 +204,13 @@ module lyr_seg_prep
         p_fresh     <= 1'b1;
       end else if (skip) begin
         // next SGE sits in the other half, or in the next beat
-        p_ofs       <= diff[LEN_W-1:0];
+        p_phase     <= PH_SCAN;
+        p_ofs       <= p_diff[LEN_W-1:0];
         p_sge       <= p_sge + 1'b1;
         p_need_read <= p_sge[0];
       end else if (scanning && (p_ofs != '0)) begin
+        p_phase <= PH_HIGH;
+      end else if (high) begin
         p_phase <= PH_ADDR;
       end
     end
@@ -181,16 +220,32 @@ module lyr_seg_prep
     if (take) p_desc <= wd;
     if (p_fresh) p_beat <= rdata;
     if (scanning) begin
-      p_pos.left   <= raw.length - p_ofs;
-      p_pos.length <= raw.length;
-      p_pos.lkey   <= raw.lkey;
-      p_pos.index  <= p_sge;
-      p_pos.open   <= open;
-      p_pos.addr   <= '0;
-      p_addr_lo    <= {1'b0, raw.addr[31:0]} + {1'b0, p_ofs};
-      p_addr_hi    <= raw.addr[63:32];
+      p_raw       <= raw;
+      p_addr_low  <= addr_low_src[p_fresh];
+      p_diff_low  <= diff_low_src[p_fresh];
+      p_left_low  <= left_low_src[p_fresh];
+      p_pos.index <= p_sge;
+      p_pos.open  <= open;
+    end
+    if (high) begin
+      p_diff        <= {diff_high, p_diff_low[HALF_W-1:0]};
+      p_pos.left    <= {left_high, p_left_low[HALF_W-1:0]};
+      p_pos.length  <= p_raw.length;
+      p_pos.lkey    <= p_raw.lkey;
+      p_pos.addr    <= '0;
+      p_addr_lo     <= {addr_high, p_addr_low[HALF_W-1:0]};
+      p_addr_hi     <= p_raw.addr[63:32];
+      p_addr_hi_inc <= p_raw.addr[63:32] + 1'b1;
     end
   end
+
+  // high halves, with the carry or borrow of the low halves
+  assign addr_high = {1'b0, p_raw.addr[LEN_W-1:HALF_W]} + {1'b0, p_ofs[LEN_W-1:HALF_W]}
+      + (HALF_W + 1)'(p_addr_low[HALF_W]);
+  assign diff_high = {1'b0, p_ofs[LEN_W-1:HALF_W]} - {1'b0, p_raw.length[LEN_W-1:HALF_W]}
+      - (HALF_W + 1)'(p_diff_low[HALF_W]);
+  assign left_high = p_raw.length[LEN_W-1:HALF_W] - p_ofs[LEN_W-1:HALF_W]
+      - HALF_W'(p_left_low[HALF_W]);
 
   assign busy = p_valid;
 
@@ -205,6 +260,13 @@ module lyr_seg_prep
   a_read_not_walk :
   assert property (@(posedge clk) disable iff (!rst_n) re |-> !port_busy)
   else $error("lyr_seg_prep: read while the walk owns the port");
+  a_offset_sums :
+  assert property (@(posedge clk) disable iff (!rst_n) p_valid && (p_phase == PH_ADDR) |->
+      p_diff == {1'b0, p_ofs} - {1'b0, p_pos.length}
+      && p_pos.left == p_pos.length - p_ofs
+      && {p_addr_lo[LEN_W] ? p_addr_hi_inc : p_addr_hi, p_addr_lo[LEN_W-1:0]}
+      == p_raw.addr + 64'(p_ofs))
+  else $error("lyr_seg_prep: offset sums differ from the SGE");
   a_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) st_valid |-> st_ready)
   else $error("lyr_seg_prep: start record pushed with no room");

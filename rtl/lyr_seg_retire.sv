@@ -81,7 +81,7 @@ module lyr_seg_retire
         ci_in.state.sge_ofs = '0;
       end else begin
         ci_in.state.sge_idx = done.index;
-        ci_in.state.sge_ofs = done.length - done.left;
+        ci_in.state.sge_ofs = LEN_W'(sub_prefix(done.length, done.left));
       end
     end
   end
@@ -155,14 +155,26 @@ module lyr_seg_retire
   logic     ci_locked;
   logic     ci_locked_early;
   logic     pick_early;
+  logic     ci_live;
+  logic     early_live;
+  logic     ci_taken;
+  logic     taken_q;
+  logic     taken_early_q;
   checkin_t ci_out;
 
+  // The store's ready settles late in the cycle, so a check-in it takes leaves its queue one
+  // cycle later and the ready reaches only a few flops. The queue taken from sits out that
+  // cycle, which holds each queue to one check-in every two cycles.
+  assign ci_live      = ci_valid && !(taken_q && !taken_early_q);
+  assign early_live   = early_valid && !(taken_q && taken_early_q);
+  assign ci_pop       = taken_q && !taken_early_q;
+  assign early_ready  = taken_q && taken_early_q;
+
   assign note_free    = !note_valid || !note_ended || release_ready;
-  assign pick_early   = ci_locked ? ci_locked_early : early_valid && (!ci_valid || early_turn);
+  assign pick_early   = ci_locked ? ci_locked_early : early_live && (!ci_live || early_turn);
   assign ci_out       = pick_early ? early : ci;
-  assign qpc_ci_valid = (ci_valid || early_valid) && note_free;
-  assign ci_pop       = qpc_ci_valid && qpc_ci_ready && !pick_early;
-  assign early_ready  = qpc_ci_valid && qpc_ci_ready && pick_early;
+  assign qpc_ci_valid = (ci_live || early_live) && note_free;
+  assign ci_taken     = qpc_ci_valid && qpc_ci_ready;
 
   always_comb begin
     qpc_ci                        = '0;
@@ -171,6 +183,7 @@ module lyr_seg_retire
     qpc_ci.wdata[QPC_W-1-:SEND_W] = ci_out.state;
   end
 
+  // The note fields follow the check-in on offer and are read only once note_valid is set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       note_valid      <= 1'b0;
@@ -179,17 +192,20 @@ module lyr_seg_retire
       early_turn      <= 1'b0;
       ci_locked       <= 1'b0;
       ci_locked_early <= 1'b0;
+      taken_q         <= 1'b0;
+      taken_early_q   <= 1'b0;
     end else begin
       ci_locked       <= qpc_ci_valid && !qpc_ci_ready;
       ci_locked_early <= pick_early;
-      if (qpc_ci_valid && qpc_ci_ready) begin
-        note_valid  <= 1'b1;
+      taken_q         <= ci_taken;
+      taken_early_q   <= pick_early;
+      if (ci_taken) note_valid <= 1'b1;
+      else if (note_free) note_valid <= 1'b0;
+      if (qpc_ci_valid) begin
         note_ended  <= ci_out.ended;
         checkin_qpn <= ci_out.qpn;
-        early_turn  <= !pick_early;
-      end else if (note_free) begin
-        note_valid <= 1'b0;
       end
+      if (ci_taken) early_turn <= !pick_early;
     end
   end
 
@@ -211,6 +227,10 @@ module lyr_seg_retire
       qpc_ci
   ))
   else $error("lyr_seg_retire: check-in withdrawn");
+  a_taken_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_q |->
+      (taken_early_q ? early_valid : ci_valid))
+  else $error("lyr_seg_retire: check-in taken from an empty queue");
   a_release_hold :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=>
       release_valid && $stable(

@@ -59,6 +59,20 @@ module lyr_seg_walk
   logic                         w_cmd_sent;
   logic         [          3:0] w_inl_beat;
   logic                         w_seq;
+  logic                         w_left_owe;
+  logic                         w_left_big;
+  logic                         w_rem_owe;
+  logic                         rem_big;
+  logic                         w_addr_owe;
+  logic         [          9:0] w_to_bound;
+  logic         [         10:0] w_gap_lb;
+  logic         [         10:0] w_gap_rb;
+  logic         [         10:0] w_gap_rl;
+  logic         [          9:0] w_beat_bound;
+  logic         [         10:0] w_beat_gap;
+  logic         [          9:0] w_next_bound  [2];
+  logic         [         10:0] w_next_gap    [2];
+  logic                         w_even;
 
   read_owner_e                  rd_owner;
   logic                         rd_seq;
@@ -85,79 +99,169 @@ module lyr_seg_walk
   // Read length
   // ===========================================================================
 
+  // The cut of a read compares three 10-bit figures: the bytes to the next 512-byte boundary, the
+  // SGE length left and the payload left, the last two saturated at 1,023. Their pairwise
+  // differences are kept in registers (w_gap_lb, w_gap_rb, w_gap_rl), so every compare is a sign
+  // or a zero of a register and the cut is known early in the cycle. Each read moves the
+  // differences by whole multiples of 512 only, so keeping them costs no wide adder.
   logic       is_sgl;
   logic       is_inline;
   logic [9:0] to_boundary;
   logic [9:0] left_sat;
   logic [9:0] rem_sat;
+  logic       lb_neg;
+  logic       lb_zero;
+  logic       rb_neg;
+  logic       rb_zero;
+  logic       rl_neg;
+  logic       rl_zero;
+  logic       left_lt_bound;
+  logic       left_le_bound;
+  logic       rem_lt_bound;
+  logic       rem_le_bound;
+  logic       rem_lt_left;
+  logic       rem_le_left;
+  logic       cut_rem;
+  logic       cut_left;
   logic [9:0] len;
   logic       empty;
   logic       pkt_end;
   logic       sge_end;
+  logic       crossing;
 
-  assign is_sgl      = (w_desc.mode == WM_SGL) || (w_desc.mode == WM_CONTIG);
-  assign is_inline   = w_desc.mode == WM_INLINE;
+  assign is_sgl = (w_desc.mode == WM_SGL) || (w_desc.mode == WM_CONTIG);
+  assign is_inline = w_desc.mode == WM_INLINE;
 
-  // Saturate to 10 bits first, so the cut is three short compares and not a 32-bit one.
-  assign to_boundary = 10'(READ_BYTES) - {1'b0, w_pos.addr[8:0]};
-  assign left_sat    = (w_pos.open || (w_pos.left[LEN_W-1:10] != '0)) ? 10'h3FF : w_pos.left[9:0];
-  assign rem_sat     = (w_rem[PAY_OFS_W-1:10] != '0) ? 10'h3FF : w_rem[9:0];
+  assign to_boundary = w_to_bound;
+  assign left_sat = w_left_big ? 10'h3FF : w_pos.left[9:0];
+  assign rem_sat = rem_big ? 10'h3FF : w_rem[9:0];
 
-  always_comb begin
-    len = to_boundary;
-    if (left_sat < len) len = left_sat;
-    if (rem_sat < len) len = rem_sat;
-  end
+  assign lb_neg = w_gap_lb[10];
+  assign lb_zero = w_gap_lb == '0;
+  assign rb_neg = w_gap_rb[10];
+  assign rb_zero = w_gap_rb == '0;
+  assign rl_neg = w_gap_rl[10];
+  assign rl_zero = w_gap_rl == '0;
 
-  assign empty   = !w_pos.open && (w_pos.left == '0);
-  assign pkt_end = len == rem_sat;
-  assign sge_end = !w_pos.open && (len == left_sat);
+  // a saturated figure is 1,023, above every boundary distance
+  assign left_lt_bound = !w_left_big && lb_neg;
+  assign left_le_bound = !w_left_big && (lb_neg || lb_zero);
+  assign rem_lt_bound = !rem_big && rb_neg;
+  assign rem_le_bound = !rem_big && (rb_neg || rb_zero);
+  assign rem_lt_left = !rem_big && (w_left_big ? (w_rem[9:0] != 10'h3FF) : rl_neg);
+  assign rem_le_left   = rem_big ? (w_left_big || (w_pos.left[9:0] == 10'h3FF))
+      : (w_left_big || rl_neg || rl_zero);
+
+  // the read ends at the least of the three
+  assign cut_rem = rem_lt_left && rem_lt_bound;
+  assign cut_left = !cut_rem && left_lt_bound;
+  assign len = cut_rem ? rem_sat : (cut_left ? left_sat : to_boundary);
+
+  assign empty = !w_left_big && (w_pos.left[9:0] == '0);
+  assign pkt_end = rem_le_left && rem_le_bound;
+  assign sge_end = !w_pos.open && left_le_bound && !rem_lt_left;
+  assign crossing = !left_lt_bound && !rem_lt_bound;
+
+  // an owed borrow never exceeds the upper bits it is owed by
+  assign rem_big = w_rem[PAY_OFS_W-1:10] != (PAY_OFS_W - 10)'(w_rem_owe);
 
   // ===========================================================================
   // Position after the read
   // ===========================================================================
 
-  logic     [       9:0] addr_sum;
+  logic     [       8:0] addr_low;
+  logic     [      22:0] addr_mid;
+  logic                  mid_carry;
+  logic     [      31:0] addr_high;
   logic     [      54:0] addr_up;
-  logic     [      10:0] left_lo;
-  logic     [LEN_W-11:0] left_hi;
+  logic     [       9:0] bound_after;
+  logic                  left_borrow;
+  logic     [       9:0] left_lo;
+  logic     [LEN_W-11:0] left_up;
+  logic     [LEN_W-11:0] left_up_less;
+  logic     [LEN_W-11:0] left_up_after;
+  logic                  left_big_after;
+  logic     [      10:0] gap_lb_after;
+  logic     [      10:0] gap_rb_after;
+  logic     [      10:0] gap_rl_after;
   sge_pos_t              pos_after;
 
-  assign addr_sum = {1'b0, w_pos.addr[8:0]} + len;
-  assign addr_up  = w_pos.addr[63:9] + 1'b1;
-  assign left_lo  = {1'b0, w_pos.left[9:0]} - {1'b0, len};
-  assign left_hi  = w_pos.left[LEN_W-1:10] - 1'b1;
+  // A read that reaches a 512-byte boundary leaves the step of the region number owed in
+  // w_addr_owe, and the next read takes it from registers. The boundary flag then moves one flop
+  // and not 55. The step is split at bit 32.
+  assign addr_low = crossing ? 9'd0 : w_pos.addr[8:0] + (cut_rem ? w_rem[8:0] : w_pos.left[8:0]);
+  assign addr_mid = w_pos.addr[31:9] + 23'(w_addr_owe);
+  assign mid_carry = w_addr_owe && (&w_pos.addr[31:9]);
+  assign addr_high = LEN_W'(add_prefix(w_pos.addr[63:32], '0, mid_carry));
+  assign addr_up = {addr_high, addr_mid};
+  assign bound_after = crossing ? 10'(READ_BYTES) : (cut_rem ? 10'd0 - w_gap_rb[9:0]
+      : 10'd0 - w_gap_lb[9:0]);
+
+  // A borrow out of the low 10 bits of the SGE length left is not taken from the upper bits in
+  // the read's own cycle. It is kept in w_left_owe and taken in the next read.
+  assign left_borrow = cut_rem ? (!rl_neg && !rl_zero) : (!cut_left && lb_neg);
+  assign left_lo = cut_rem ? 10'd0 - w_gap_rl[9:0] : (cut_left ? 10'd0 : w_gap_lb[9:0]);
+  assign left_up = w_pos.left[LEN_W-1:10] - (LEN_W - 10)'(w_left_owe);
+  assign left_up_less = w_pos.left[LEN_W-1:10] - ((LEN_W - 10)'(w_left_owe) + 1'b1);
+  assign left_up_after = left_borrow ? left_up_less : left_up;
+  assign left_big_after = w_pos.open || ((left_up != '0) && !((left_up == 1) && left_borrow));
 
   always_comb begin
     pos_after      = w_pos;
-    pos_after.addr = {addr_sum[9] ? addr_up : w_pos.addr[63:9], addr_sum[8:0]};
-    pos_after.left = {left_lo[10] ? left_hi : w_pos.left[LEN_W-1:10], left_lo[9:0]};
+    pos_after.addr = {addr_up, addr_low};
+    pos_after.left = {left_up, left_lo};
   end
+
+  // The payload left keeps a borrow out of its low 10 bits owed in w_rem_owe, like the SGE
+  // length left.
+  logic [PAY_OFS_W-11:0] rem_up;
+  logic [           9:0] rem_lo;
+  logic                  rem_borrow;
+
+  assign rem_up       = w_rem[PAY_OFS_W-1:10] - (PAY_OFS_W - 10)'(w_rem_owe);
+  assign rem_lo       = cut_rem ? 10'd0 : (cut_left ? w_gap_rl[9:0] : w_gap_rb[9:0]);
+  assign rem_borrow   = !cut_rem && (cut_left ? rl_neg : rb_neg);
+
+  // Differences after the read. The low 10 bits of each figure drop by the length, a borrow
+  // adds 1,024 and a boundary reached resets its distance to 512.
+  assign gap_lb_after = {w_gap_lb[10:9] + {left_borrow, 1'b0} - {1'b0, crossing}, w_gap_lb[8:0]};
+  assign gap_rb_after = {w_gap_rb[10:9] + {rem_borrow, 1'b0} - {1'b0, crossing}, w_gap_rb[8:0]};
+  assign gap_rl_after = {w_gap_rl[10] ^ left_borrow ^ rem_borrow, w_gap_rl[9:0]};
 
   // ===========================================================================
   // Next SGE
   // ===========================================================================
 
-  logic                  next_avail;
-  logic                  next_in_beat;
-  logic     [DATA_W-1:0] next_beat;
-  sge_t                  next_sge;
-  sge_pos_t              next_pos;
-  logic                  next_from_ram;
+  // The next SGE comes from registers only, so a beat read for it is taken in a cycle of its
+  // own before the walk moves on. Its boundary distance and difference are formed as its beat
+  // is stored.
+  logic            next_avail;
+  logic            next_in_beat;
+  sge_t            next_sge;
+  sge_pos_t        next_pos;
+  logic     [ 9:0] next_bound;
+  logic     [10:0] next_gap;
+  logic     [ 9:0] next_rem;
+  logic            next_from_ram;
+
+  function automatic logic [9:0] sge_bound(input logic [8:0] start);
+    return 10'(READ_BYTES) - {1'b0, start};
+  endfunction
+
+  function automatic logic [10:0] sge_gap(input logic [9:0] length_low, input logic [8:0] start);
+    return {1'b0, length_low} - {1'b0, sge_bound(start)};
+  endfunction
 
   assign next_from_ram = (rd_owner == RO_NEXT) && (rd_seq == w_seq);
+  // An even index is kept in w_even for the control terms, and the index bit itself drives only
+  // the data selects. One net to both would be the walk's critical path.
+  assign next_in_beat = w_even;
+  assign next_avail = next_in_beat || w_next_valid;
+  assign next_sge = sge_t'(!w_pos.index[0] ? w_beat[DATA_W-1:DATA_W/2] : w_next_beat[DATA_W/2-1:0]);
+  assign next_bound = !w_pos.index[0] ? w_beat_bound : w_next_bound[0];
+  assign next_gap = !w_pos.index[0] ? w_beat_gap : w_next_gap[0];
 
   always_comb begin
-    next_in_beat = !w_pos.index[0];
-    next_beat    = w_beat;
-    next_avail   = 1'b1;
-    if (!next_in_beat) begin
-      if (w_next_valid) next_beat = w_next_beat;
-      else if (next_from_ram) next_beat = rdata;
-      else next_avail = 1'b0;
-    end
-    next_sge        = sge_t'(next_in_beat ? w_beat[DATA_W-1:DATA_W/2] : next_beat[DATA_W/2-1:0]);
-
     next_pos        = '0;
     next_pos.addr   = next_sge.addr;
     next_pos.left   = next_sge.length;
@@ -188,6 +292,10 @@ module lyr_seg_walk
   assign sgl_skip = w_valid && is_sgl && empty && next_avail;
   assign sgl_advance = sgl_skip || (sgl_read && !pkt_end && sge_end && next_avail);
 
+  // A read that moves the walk on has taken the rest of the SGE, so the payload left after it is
+  // already in w_gap_rl. Taking it from there keeps the cut out of the next differences.
+  assign next_rem = empty ? w_rem[9:0] : w_gap_rl[9:0];
+
   assign inl_beats = 3'((w_desc.pay_len + 13'd31) >> 5);
   assign inl_cmd = w_valid && is_inline && !w_cmd_sent && cmd_in_ready;
   assign inl_rd_push = rd_owner == RO_INLINE;
@@ -200,7 +308,7 @@ module lyr_seg_walk
   assign inl_all       = w_valid && is_inline && (w_cmd_sent || inl_cmd)
       && ((w_inl_beat > {1'b0, inl_beats}) || (inl_step && (w_inl_beat == {1'b0, inl_beats})));
 
-  assign prefetch = w_valid && (w_desc.mode == WM_SGL) && w_pos.index[0] && !w_pos.open
+  assign prefetch = w_valid && (w_desc.mode == WM_SGL) && !w_even && !w_pos.open
       && !w_next_valid && !next_from_ram;
 
   assign none_done = w_valid && (w_desc.mode == WM_NONE) && done_in_ready;
@@ -243,7 +351,7 @@ module lyr_seg_walk
       cmd_in.len       = w_desc.pay_len[9:0];
     end else begin
       cmd_in.last = pkt_end;
-      cmd_in.addr = w_pos.addr;
+      cmd_in.addr = {addr_up, w_pos.addr[8:0]};
       cmd_in.len  = len;
       cmd_in.lkey = w_pos.lkey;
     end
@@ -269,7 +377,7 @@ module lyr_seg_walk
     if (is_sgl) begin
       done_in.reads  = (w_reads == 8'hFF) ? 8'hFF : w_reads + 1'b1;
       done_in.index  = w_pos.index;
-      done_in.left   = pos_after.left;
+      done_in.left   = {left_up_after, left_lo};
       done_in.length = w_pos.length;
       done_in.open   = w_pos.open;
     end else if (is_inline) begin
@@ -369,7 +477,7 @@ module lyr_seg_walk
         w_valid <= 1'b0;
       end else begin
         if (sgl_read) begin
-          w_rem   <= w_rem - PAY_OFS_W'(len);
+          w_rem   <= {rem_up, rem_lo};
           w_reads <= (w_reads == 8'hFF) ? 8'hFF : w_reads + 1'b1;
           w_first <= 1'b0;
         end
@@ -383,14 +491,89 @@ module lyr_seg_walk
     end
   end
 
+  // figures beside the position, in the same order of updates
+  logic [9:0] load_bound;
+
+  assign load_bound = 10'(READ_BYTES) - {1'b0, st.pos.addr[8:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_left_owe <= 1'b0;
+      w_left_big <= 1'b0;
+      w_rem_owe  <= 1'b0;
+      w_addr_owe <= 1'b0;
+      w_to_bound <= 10'(READ_BYTES);
+      w_gap_lb   <= '0;
+      w_gap_rb   <= '0;
+      w_gap_rl   <= '0;
+    end else begin
+      if (w_load) begin
+        w_left_owe <= 1'b0;
+        w_left_big <= st.pos.open || (st.pos.left[LEN_W-1:10] != '0);
+        w_rem_owe  <= 1'b0;
+        w_addr_owe <= 1'b0;
+        w_to_bound <= load_bound;
+        w_gap_lb   <= {1'b0, st.pos.left[9:0]} - {1'b0, load_bound};
+        w_gap_rb   <= {1'b0, st.desc.pay_len[9:0]} - {1'b0, load_bound};
+        w_gap_rl   <= {1'b0, st.desc.pay_len[9:0]} - {1'b0, st.pos.left[9:0]};
+      end else if (sgl_advance) begin
+        w_left_owe <= 1'b0;
+        w_left_big <= next_pos.open || (next_pos.left[LEN_W-1:10] != '0);
+        w_addr_owe <= 1'b0;
+        w_to_bound <= next_bound;
+        w_gap_lb   <= next_gap;
+        w_gap_rb   <= {1'b0, next_rem} - {1'b0, next_bound};
+        w_gap_rl   <= {1'b0, next_rem} - {1'b0, next_sge.length[9:0]};
+      end else if (sgl_read) begin
+        w_left_owe <= left_borrow;
+        w_left_big <= left_big_after;
+        w_addr_owe <= crossing;
+        w_to_bound <= bound_after;
+        w_gap_lb   <= gap_lb_after;
+        w_gap_rb   <= gap_rb_after;
+        w_gap_rl   <= gap_rl_after;
+      end
+      if (!w_load && !w_finish && sgl_read) w_rem_owe <= rem_borrow;
+    end
+  end
+
+  // boundary distance and difference of the SGEs waiting in registers
+  sge_t beat_hi;
+  sge_t read_lo;
+  sge_t read_hi;
+  logic unused_sge;
+
+  assign beat_hi    = sge_t'(st.beat[DATA_W-1:DATA_W/2]);
+  assign read_lo    = sge_t'(rdata[DATA_W/2-1:0]);
+  assign read_hi    = sge_t'(rdata[DATA_W-1:DATA_W/2]);
+  assign unused_sge = ^{beat_hi, read_lo, read_hi};
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      w_beat_bound <= sge_bound(beat_hi.addr[8:0]);
+      w_beat_gap   <= sge_gap(beat_hi.length[9:0], beat_hi.addr[8:0]);
+    end else if (sgl_advance && !next_in_beat) begin
+      w_beat_bound <= w_next_bound[1];
+      w_beat_gap   <= w_next_gap[1];
+    end
+    if (next_from_ram) begin
+      w_next_bound[0] <= sge_bound(read_lo.addr[8:0]);
+      w_next_gap[0]   <= sge_gap(read_lo.length[9:0], read_lo.addr[8:0]);
+      w_next_bound[1] <= sge_bound(read_hi.addr[8:0]);
+      w_next_gap[1]   <= sge_gap(read_hi.length[9:0], read_hi.addr[8:0]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (w_load) begin
       w_desc <= st.desc;
       w_pos  <= st.pos;
+      w_even <= !st.pos.index[0];
       w_beat <= st.beat;
     end else if (sgl_advance) begin
-      w_pos <= next_pos;
-      if (!next_in_beat) w_beat <= next_beat;
+      w_pos  <= next_pos;
+      w_even <= !w_even;
+      if (!next_in_beat) w_beat <= w_next_beat;
     end else if (sgl_read) begin
       w_pos <= pos_after;
     end
@@ -408,6 +591,38 @@ module lyr_seg_walk
   assert property (@(posedge clk) disable iff (!rst_n) sgl_read |->
       (len != '0) && (len <= 10'(READ_BYTES)))
   else $error("lyr_seg_walk: read of %0d bytes", len);
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && is_sgl |->
+      (w_left_big == (w_pos.open || (left_up != '0)))
+      && (w_rem[PAY_OFS_W-1:10] >= (PAY_OFS_W - 10)'(w_rem_owe))
+      && (w_to_bound == 10'(READ_BYTES) - {1'b0, w_pos.addr[8:0]})
+      && (w_gap_lb == {1'b0, w_pos.left[9:0]} - {1'b0, w_to_bound})
+      && (w_gap_rb == {1'b0, w_rem[9:0]} - {1'b0, w_to_bound})
+      && (w_gap_rl == {1'b0, w_rem[9:0]} - {1'b0, w_pos.left[9:0]}))
+  else $error("lyr_seg_walk: read figures out of step with the position");
+  a_even :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_even == !w_pos.index[0])
+  else $error("lyr_seg_walk: index copy out of step");
+  a_rem_after :
+  assert property (@(posedge clk) disable iff (!rst_n) sgl_read |->
+      {rem_up - (PAY_OFS_W - 10)'(rem_borrow), rem_lo}
+      == {w_rem[PAY_OFS_W-1:10] - (PAY_OFS_W - 10)'(w_rem_owe), w_rem[9:0]} - PAY_OFS_W'(len)
+      && left_lo == w_pos.left[9:0] - len
+      && addr_low == w_pos.addr[8:0] + len[8:0]
+      && bound_after == 10'(READ_BYTES) - {1'b0, addr_low})
+  else $error("lyr_seg_walk: payload left differs from the read length");
+  a_cut_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && is_sgl && !empty |->
+      (len == ((rem_sat < ((left_sat < to_boundary) ? left_sat : to_boundary)) ? rem_sat
+      : ((left_sat < to_boundary) ? left_sat : to_boundary)))
+      && (pkt_end == (len == rem_sat)) && (sge_end == (!w_pos.open && (len == left_sat)))
+      && (crossing == (({1'b0, w_pos.addr[8:0]} + len) >= 10'(READ_BYTES)))
+      && (left_borrow == ({1'b0, w_pos.left[9:0]} < {1'b0, len})))
+  else $error("lyr_seg_walk: read end flags differ from the read length");
+  a_next_rem :
+  assert property (@(posedge clk) disable iff (!rst_n) sgl_advance && sgl_read |->
+      next_rem == rem_lo)
+  else $error("lyr_seg_walk: payload left differs after the last read of an SGE");
   a_read_region :
   assert property (@(posedge clk) disable iff (!rst_n) sgl_read |->
       ({1'b0, w_pos.addr[8:0]} + len) <= 10'(READ_BYTES))

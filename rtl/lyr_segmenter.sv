@@ -4,6 +4,7 @@
 
 module lyr_segmenter
   import lyr_pkg::*;
+  import lyr_seg_pkg::*;
 #(
     parameter lyr_cfg_t CFG           = LYR_CFG,
     parameter type      grant_t       = lyr_pkg::grant_t,
@@ -23,6 +24,9 @@ module lyr_segmenter
     input  logic clk,
     input  logic rst_n,
     output logic active,
+
+    // PSN bits that must all be ones for AckReq inside a message
+    input logic [ACKREQ_W-1:0] ackreq_mask,
 
     // grants
     input  logic   grant_valid,
@@ -86,8 +90,6 @@ module lyr_segmenter
     output issue_rec_t iss,
     input  logic       iss_ready
 );
-
-  import lyr_seg_pkg::*;
 
   // ===========================================================================
   // Run enable
@@ -232,6 +234,7 @@ module lyr_segmenter
       .clk           (clk),
       .rst_n         (rst_n),
       .busy          (decide_busy),
+      .ackreq_mask   (ackreq_mask),
       .tok_valid     (tok_valid),
       .tok           (tok),
       .tok_ready     (tok_ready),

@@ -58,6 +58,7 @@ class Knobs:
         self.release_delay = (2, 2)
         self.credit_delay = (2, 2)
         self.credit_policy = "all"
+        self.ackreq_bits = 2
         self.build_gap = 0.0
         self.dma_ready = 1.0
         self.inl_ready = 1.0
@@ -132,6 +133,8 @@ class Bench:
             getattr(dut, name).value = 0
         for name in ("grant", "qpc_co_rsp", "wqe", "cred_rsp", "build"):
             getattr(dut, name).value = 0
+        # the AckReq interval as the registers unit presents it, a mask of low PSN bits
+        dut.ackreq_mask.value = (1 << self.k.ackreq_bits) - 1
 
     def chance(self, probability):
         return probability >= 1.0 or self.rng.random() < probability

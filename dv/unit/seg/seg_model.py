@@ -322,7 +322,8 @@ def hdr_record(qpc, **fields):
 class SegmenterModel:
     """Expected outputs for the grants and build commands, in the order they were taken."""
 
-    def __init__(self, contexts, wqes):
+    def __init__(self, contexts, wqes, ackreq_bits=2):
+        self.ackreq_bits = ackreq_bits
         self.ctx = {qpn: QpContext(**vars(ctx)) for qpn, ctx in contexts.items()}
         self.wqes = {qpn: list(items) for qpn, items in wqes.items()}
         self.hdr_req = []
@@ -334,6 +335,11 @@ class SegmenterModel:
         self.checkin = []
         self.notes = []
         self.credit_wants = []
+
+    def interval_ackreq(self, psn):
+        """AckReq inside a message: the low PSN bits of the interval are all ones."""
+        span = 1 << self.ackreq_bits
+        return psn % span == span - 1
 
     def dma_group(self, qpn, wqe_idx, is_rsp, lane, pay, reads):
         group = []
@@ -415,7 +421,7 @@ class SegmenterModel:
                 qpn=qpn,
                 opcode=opcode,
                 se=int(not is_write and last and bool(wqe.flags & FLAG_SOLICITED)),
-                ackreq=int(last or psn % 4 == 3),
+                ackreq=int(last or self.interval_ackreq(psn)),
                 pad=(-pay) % 4,
                 psn=psn,
                 pay_len=pay,

@@ -13,6 +13,7 @@ from seg_model import (
     FLAG_SOLICITED,
     GNT_HOLD_ACK,
     INLINE_MAX,
+    OP,
     PSN_MOD,
     REQUEST_OPCODES,
     WQE_READ,
@@ -32,6 +33,7 @@ TOPLEVEL = "lyr_segmenter"
 SOURCES = [
     "rtl/lyr_pkg.sv",
     "rtl/lyr_fifo.sv",
+    "rtl/lyr_skid.sv",
     "rtl/lyr_ram_1r1w.sv",
     "rtl/lyr_seg_pkg.sv",
     "rtl/lyr_seg_front.sv",
@@ -46,6 +48,9 @@ SOURCES = [
 # -----------------------------------------------------------------------------
 # Stimulus
 # -----------------------------------------------------------------------------
+
+# request packets that neither end a message nor are Read requests
+INSIDE_OPCODES = {OP[name] for name in ("SEND_FIRST", "SEND_MIDDLE", "WRITE_FIRST", "WRITE_MIDDLE")}
 
 
 def static_fields(rng, qpn):
@@ -197,7 +202,7 @@ def compare(log, name, seen, expected, view=lambda item: item):
 
 def check(dut, bench, contexts, wqes, builds):
     log = dut._log
-    model = SegmenterModel(contexts, wqes)
+    model = SegmenterModel(contexts, wqes, bench.k.ackreq_bits)
     credits = list(bench.credit_log)
     for kind, qpn in bench.grant_log:
         model.grant(kind, qpn, credits)
@@ -267,7 +272,7 @@ async def run_case(dut, seed, knobs, contexts, wqes, builds=(), holds=(), limit=
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_send_write_forms(dut):
     """Send and Write in FIRST, MIDDLE, LAST and ONLY form at every MTU."""
     start_clock(dut)
@@ -288,7 +293,7 @@ async def test_send_write_forms(dut):
     await run_case(dut, 12, knobs, contexts, wqes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_sge_offsets(dut):
     """SGEs at every byte offset of a 512-byte region, over 512 bytes long, up to 14 per WQE."""
     start_clock(dut)
@@ -317,7 +322,7 @@ async def test_sge_offsets(dut):
     await run_case(dut, 22, knobs, contexts, wqes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_inline(dut):
     """Inline Send and Write of every length from 0 to 224 bytes."""
     start_clock(dut)
@@ -333,7 +338,7 @@ async def test_inline(dut):
     await run_case(dut, 32, knobs, contexts, wqes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_inline_done_stall(dut):
     """Inline packets that end while the done queue is full, with the walk idle behind them."""
     start_clock(dut)
@@ -345,7 +350,7 @@ async def test_inline_done_stall(dut):
     await run_case(dut, 142, knobs, contexts, wqes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_read_split(dut):
     """Long Reads cut to the credits granted, including none at all."""
     start_clock(dut)
@@ -364,7 +369,7 @@ async def test_read_split(dut):
     assert any(kind == 1 for kind in (rec["kind"] for rec in bench.issue_log)), "no further Read request"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_responses(dut):
     """ACK and Read response builds interleaved with requester traffic."""
     start_clock(dut)
@@ -380,7 +385,7 @@ async def test_responses(dut):
     assert max(f for f in [bench.fired["rsp_free"]]) == 64, "response queue not empty at the end"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_psn_wrap(dut):
     """Messages and Reads that run across PSN 2^24, with the AckReq rule on every packet."""
     start_clock(dut)
@@ -397,7 +402,34 @@ async def test_psn_wrap(dut):
     assert any(h["psn"] < 8 for h in bench.hdr_log) and any(h["psn"] > PSN_MOD - 8 for h in bench.hdr_log)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ackreq_interval(dut):
+    """AckReq inside long messages at intervals of 32 and 4,096 PSNs, across the PSN wrap."""
+    start_clock(dut)
+    for bits, seed in ((5, 151), (12, 153)):
+        rng = random.Random(seed)
+        qpns = [20, 21, 22]
+        span = 1 << bits
+        contexts = make_contexts(rng, qpns, lambda qpn: 1,
+                                 psn_of=lambda qpn: (PSN_MOD - span * (qpn - 19) - 7) % PSN_MOD)
+        wqes = {}
+        for qpn in qpns:
+            wqes[qpn] = [sgl_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(40, 80) * 256 + 3,
+                                 max_sges=6) for _ in range(2)]
+            wqes[qpn].insert(1, read_wqe(rng, 9 * 256))
+        if bits == 12:
+            # the 4,096 interval needs a message that runs past a multiple of 4,096 PSNs
+            for qpn in qpns:
+                contexts[qpn].psn = (rng.getrandbits(12) << 12 | 0xFF0) % PSN_MOD
+        knobs = Knobs(ackreq_bits=bits, dma_ready=0.9)
+        bench = await run_case(dut, seed + 1, knobs, contexts, wqes)
+        inside = [h for h in bench.hdr_log if h["opcode"] in INSIDE_OPCODES and h["ackreq"]]
+        dut._log.info("interval of %d PSNs: %d AckReq flags inside messages", span, len(inside))
+        assert inside, "no AckReq inside a message"
+        assert all(h["psn"] % span == span - 1 for h in inside), "AckReq inside a message off the interval"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_rewind_positions(dut):
     """Send states in the middle of a message, as a rewind leaves them, with empty and short SGEs."""
     start_clock(dut)
@@ -419,7 +451,7 @@ async def test_rewind_positions(dut):
     await run_case(dut, 72, knobs, contexts, wqes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_hold_ack_order(dut):
     """Hold acknowledgements leave in grant order behind the records of earlier packets."""
     start_clock(dut)
@@ -434,7 +466,7 @@ async def test_hold_ack_order(dut):
     assert sum(1 for kind, _ in bench.grant_log if kind == GNT_HOLD_ACK) == len(holds)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_random_backpressure(dut):
     """Mixed traffic with random stalls on every port and random context latency."""
     start_clock(dut)
@@ -481,7 +513,7 @@ async def test_random_backpressure(dut):
     await run_case(dut, 92, knobs, contexts, wqes, builds=builds, holds=holds)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_issue_rate(dut):
     """One-slot WQEs from different QPs enter every two cycles, and one QP's 4 KB Writes are not held back."""
     start_clock(dut)
@@ -513,7 +545,7 @@ async def test_issue_rate(dut):
     assert max(loop) <= knobs.qpc_latency[1] + 6, "check-in of a one-packet message is late"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset in mid-traffic refuses every input, leaves the unit idle, and the first grant after it is served."""
     rng = random.Random(111)
@@ -560,7 +592,7 @@ async def test_reset_mid_traffic(dut):
     check(dut, fresh, contexts, wqes, builds)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_response_queue_full(dut):
     """Build commands fill all 64 entries, the input stalls, and RSP_FREE counts back to 64."""
     start_clock(dut)
@@ -591,7 +623,7 @@ async def test_response_queue_full(dut):
     check(dut, bench, contexts, wqes, builds)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_inline_latency(dut):
     """Cycles from the grant of a 64-byte inline Send to its header, DMA command and inline beats."""
     start_clock(dut)
