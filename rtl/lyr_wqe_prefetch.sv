@@ -314,6 +314,7 @@ module lyr_wqe_prefetch
   logic [RING_W-1:0]  s3_ring;
   logic [ADDR_W-1:0]  s3_addr;
   logic [2:0]         s3_n;
+  logic [WQE_MAX-1:0] s3_take;
   logic               s3_more;
   logic               s3_wait_cap;
   logic               s3_wait_free;
@@ -360,10 +361,21 @@ module lyr_wqe_prefetch
   // An operation waits while an earlier one of its QP is in stage 1 or 2, so its view and its ring
   // entry already hold that operation's commit. Ring reads are issued here and writes in stage 3, so a
   // ring operation also waits out a stage-3 write.
+  // The compare takes its own copies of the stage 1 and 2 QP numbers, loaded every cycle and
+  // valid with their stage. The stage registers also drive the slot and wait queries, and their
+  // load would otherwise sit in front of the pick.
+  logic [QPN_W-1:0] s1_qpn;
+  logic [QPN_W-1:0] s2_qpn;
+
+  always_ff @(posedge clk) begin
+    s1_qpn <= s0_op.qpn;
+    s2_qpn <= s1_qpn;
+  end
+
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      src_elig[s] = src_valid[s] & ~(s1_valid & (s1_op.qpn == src_qpn[s]))
-          & ~(s2_valid & (s2_op.qpn == src_qpn[s])) & ~(src_ram[s] & s3_ram_write);
+      src_elig[s] = src_valid[s] & ~(s1_valid & (s1_qpn == src_qpn[s]))
+          & ~(s2_valid & (s2_qpn == src_qpn[s])) & ~(src_ram[s] & s3_ram_write);
     end
   end
 
@@ -515,6 +527,8 @@ module lyr_wqe_prefetch
   logic                   view_head_found;
   logic [SL_W-1:0]        view_head_slot;
   logic [POS_W-1:0]       view_head_pos;
+  logic [2:0]             view_head_cnt;
+  logic                   view_head_valid;
   logic                   view_head_announced;
   logic [POS-1:0]         view_alloc;
   logic [POS-1:0]         view_valid;
@@ -544,6 +558,8 @@ module lyr_wqe_prefetch
       .view_head_found    (view_head_found),
       .view_head_slot     (view_head_slot),
       .view_head_pos      (view_head_pos),
+      .view_head_cnt      (view_head_cnt),
+      .view_head_valid    (view_head_valid),
       .view_head_announced(view_head_announced),
       .view_alloc         (view_alloc),
       .view_valid         (view_valid),
@@ -553,6 +569,7 @@ module lyr_wqe_prefetch
       .s3_ram_write       (s3_ram_write),
       .s3_ring            (s3_ring),
       .s3_n               (s3_n),
+      .s3_take            (s3_take),
       .s3_addr            (s3_addr),
       .s3_more            (s3_more),
       .s3_wait_cap        (s3_wait_cap),
@@ -763,6 +780,8 @@ module lyr_wqe_prefetch
       .view_head_found    (view_head_found),
       .view_head_slot     (view_head_slot),
       .view_head_pos      (view_head_pos),
+      .view_head_cnt      (view_head_cnt),
+      .view_head_valid    (view_head_valid),
       .view_head_announced(view_head_announced),
       .view_alloc         (view_alloc),
       .view_valid         (view_valid),
@@ -772,6 +791,7 @@ module lyr_wqe_prefetch
       .ready_slot         (ready_slot),
       .alloc_en           (ar_push),
       .alloc_n            (s3_n),
+      .alloc_take         (s3_take),
       .alloc_qpn          (s3_qpn),
       .alloc_idx          (s3_idx),
       .alloc_head         (s3_alloc_head),
@@ -821,7 +841,7 @@ module lyr_wqe_prefetch
       .clk       (clk),
       .rst_n     (rst_n),
       .active    (wait_active),
-      .query_qpn (s3_qpn),
+      .query_qpn (s2_op.qpn),
       .query_cap (query_cap),
       .query_free(query_free),
       .upd_qpn   (s3_qpn),
@@ -899,6 +919,10 @@ module lyr_wqe_prefetch
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_stage_qpn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!s1_valid || s1_qpn == s1_op.qpn) && (!s2_valid || s2_qpn == s2_op.qpn))
+  else $error("lyr_wqe_prefetch: stage QP copies differ from the stages");
   a_ar_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> 13'(ar.addr[11:0]) + (13'(ar.len) + 13'd1) * 13'd32 <= 13'd4096)

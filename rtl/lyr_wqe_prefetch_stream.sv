@@ -5,39 +5,39 @@
 module lyr_wqe_prefetch_stream
   import lyr_pkg::*;
 #(
-    parameter lyr_cfg_t CFG        = LYR_CFG,
-    parameter type      head_req_t = lyr_pkg::head_req_t,
-    parameter type      wqe_beat_t = lyr_pkg::wqe_beat_t,
-    localparam int      SLOTS      = CFG.wqe_slots,
-    localparam int      SL_W       = $clog2(SLOTS),
-    localparam int      POS_W      = $clog2(CFG.qp_slot_cap),
-    localparam int      BUF_W      = SL_W + 1,
-    localparam int      OUT_DEPTH  = 4
+    parameter  lyr_cfg_t CFG        = LYR_CFG,
+    parameter  type      head_req_t = lyr_pkg::head_req_t,
+    parameter  type      wqe_beat_t = lyr_pkg::wqe_beat_t,
+    localparam int       SLOTS      = CFG.wqe_slots,
+    localparam int       SL_W       = $clog2(SLOTS),
+    localparam int       POS_W      = $clog2(CFG.qp_slot_cap),
+    localparam int       BUF_W      = SL_W + 1,
+    localparam int       OUT_DEPTH  = 4
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    output logic                active,
+    input  logic clk,
+    input  logic rst_n,
+    output logic active,
 
-    input  logic                head_req_valid,
-    input  head_req_t           head_req,
-    output logic                head_req_ready,
+    input  logic      head_req_valid,
+    input  head_req_t head_req,
+    output logic      head_req_ready,
 
-    output logic                wqe_valid,
-    output wqe_beat_t           wqe,
-    input  logic                wqe_ready,
+    output logic      wqe_valid,
+    output wqe_beat_t wqe,
+    input  logic      wqe_ready,
 
     // slot state
-    input  logic [SLOTS-1:0]    slot_live,
-    input  logic [SLOTS-1:0]    slot_head,
-    input  logic [QPN_W-1:0]    slot_qpn     [SLOTS],
-    input  logic [WIDX_W-1:0]   slot_idx     [SLOTS],
-    input  logic [2:0]          slot_cnt     [SLOTS],
-    input  logic [SLOTS-1:0]    slot_valid,
+    input logic [ SLOTS-1:0] slot_live,
+    input logic [ SLOTS-1:0] slot_head,
+    input logic [ QPN_W-1:0] slot_qpn  [SLOTS],
+    input logic [WIDX_W-1:0] slot_idx  [SLOTS],
+    input logic [       2:0] slot_cnt  [SLOTS],
+    input logic [ SLOTS-1:0] slot_valid,
 
     // WQE buffer read port, two beats per slot
-    output logic                buf_re,
-    output logic [BUF_W-1:0]    buf_raddr,
-    input  logic [DATA_W-1:0]   buf_rdata
+    output logic              buf_re,
+    output logic [ BUF_W-1:0] buf_raddr,
+    input  logic [DATA_W-1:0] buf_rdata
 );
 
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -46,11 +46,11 @@ module lyr_wqe_prefetch_stream
   // Head lookup
   // ===========================================================================
 
-  logic [SLOTS-1:0]  req_match;
-  logic [SLOTS-1:0]  req_head;
-  logic [SL_W-1:0]   req_slot;
+  logic [ SLOTS-1:0] req_match;
+  logic [ SLOTS-1:0] req_head;
+  logic [  SL_W-1:0] req_slot;
   logic [WIDX_W-1:0] req_idx;
-  logic [2:0]        req_cnt;
+  logic [       2:0] req_cnt;
   logic              req_take;
 
   always_comb begin
@@ -69,10 +69,10 @@ module lyr_wqe_prefetch_stream
   end
 
   logic              look_valid;
-  logic [SLOTS-1:0]  look_match;
-  logic [SL_W-1:0]   look_slot;
+  logic [ SLOTS-1:0] look_match;
+  logic [  SL_W-1:0] look_slot;
   logic [WIDX_W-1:0] look_idx;
-  logic [2:0]        look_cnt;
+  logic [       2:0] look_cnt;
   logic              look_load;
 
   assign head_req_ready = ~look_valid | look_load;
@@ -102,20 +102,20 @@ module lyr_wqe_prefetch_stream
   // ===========================================================================
 
   logic                 stream_valid;
-  logic [SLOTS-1:0]     stream_match;
-  logic [POS_W-1:0]     stream_base;
-  logic [1:0]           stream_slot_num;
-  logic [2:0]           stream_beat;
-  logic [2:0]           stream_end;
-  logic [SL_W-1:0]      stream_slot;
-  logic [SL_W-1:0]      stream_next;
-  logic [WIDX_W-1:0]    stream_idx;
+  logic [    SLOTS-1:0] stream_match;
+  logic [    POS_W-1:0] stream_base;
+  logic [          1:0] stream_slot_num;
+  logic [          2:0] stream_beat;
+  logic [          2:0] stream_end;
+  logic [     SL_W-1:0] stream_slot;
+  logic [     SL_W-1:0] stream_next;
+  logic [   WIDX_W-1:0] stream_idx;
   logic                 issue_ok;
   logic                 issue;
   logic                 read_pending;
-  logic [2:0]           read_beat;
+  logic [          2:0] read_beat;
   logic                 read_last;
-  logic [WIDX_W-1:0]    read_idx;
+  logic [   WIDX_W-1:0] read_idx;
   logic [OUT_CNT_W-1:0] out_count;
 
   assign issue_ok  = (OUT_CNT_W'(out_count) + OUT_CNT_W'(read_pending)) < OUT_CNT_W'(OUT_DEPTH);
@@ -123,15 +123,17 @@ module lyr_wqe_prefetch_stream
   assign issue     = issue_ok & (stream_valid | look_valid);
 
   // next slot of the WQE, found by its ring index while the current one streams
-  logic [SLOTS-1:0]  next_match;
-  logic [POS_W-1:0]  next_pos;
-  logic [SL_W-1:0]   next_slot;
+  logic [SLOTS-1:0] next_match;
+  logic [POS_W-1:0] next_pos;
+  logic [ SL_W-1:0] next_slot;
 
+  // A lookup loads only while nothing streams, so the registered stream flag picks the search
+  // rather than the late load.
   always_comb begin
-    next_match = look_load ? look_match : stream_match;
-    next_pos   = look_load ? look_idx[POS_W-1:0] + POS_W'(1)
-                           : stream_base + POS_W'(stream_slot_num) + POS_W'(1);
-    next_slot  = '0;
+    next_match = stream_valid ? stream_match : look_match;
+    next_pos   = stream_valid ? stream_base + POS_W'(stream_slot_num) + POS_W'(1)
+                              : look_idx[POS_W-1:0] + POS_W'(1);
+    next_slot = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (next_match[i] && slot_idx[i][POS_W-1:0] == next_pos) next_slot = next_slot | SL_W'(i);
     end

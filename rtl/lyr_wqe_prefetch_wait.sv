@@ -5,38 +5,38 @@
 module lyr_wqe_prefetch_wait
   import lyr_pkg::*;
 #(
-    parameter lyr_cfg_t CFG       = LYR_CFG,
-    localparam int      NUM_QP    = CFG.num_qp,
-    localparam int      FREE_W    = $clog2(CFG.wqe_slots + 1),
-    localparam int      GROUP     = 32,
-    localparam int      GROUPS    = NUM_QP / GROUP,
-    localparam int      GRP_W     = $clog2(GROUPS),
-    localparam int      BIT_W     = $clog2(GROUP),
-    localparam int      RESERVE   = 4,
-    localparam int      WAKE_GAP  = 4
+    parameter  lyr_cfg_t CFG      = LYR_CFG,
+    localparam int       NUM_QP   = CFG.num_qp,
+    localparam int       FREE_W   = $clog2(CFG.wqe_slots + 1),
+    localparam int       GROUP    = 32,
+    localparam int       GROUPS   = NUM_QP / GROUP,
+    localparam int       GRP_W    = $clog2(GROUPS),
+    localparam int       BIT_W    = $clog2(GROUP),
+    localparam int       RESERVE  = 4,
+    localparam int       WAKE_GAP = 4
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               active,
+    input  logic clk,
+    input  logic rst_n,
+    output logic active,
 
-    // state of one QP, read at commit
-    input  logic [QPN_W-1:0]   query_qpn,
-    output logic               query_cap,
-    output logic               query_free,
+    // state of one QP, answered the cycle after the query
+    input  logic [QPN_W-1:0] query_qpn,
+    output logic             query_cap,
+    output logic             query_free,
 
     // updates at commit
-    input  logic [QPN_W-1:0]   upd_qpn,
-    input  logic               set_cap,
-    input  logic               clr_cap,
-    input  logic               set_free,
-    input  logic               clr_free,
+    input logic [QPN_W-1:0] upd_qpn,
+    input logic             set_cap,
+    input logic             clr_cap,
+    input logic             set_free,
+    input logic             clr_free,
 
-    input  logic [FREE_W-1:0]  free_count,
+    input logic [FREE_W-1:0] free_count,
 
     // QP to wake
-    output logic               wake_valid,
-    output logic [QPN_W-1:0]   wake_qpn,
-    input  logic               wake_ready
+    output logic             wake_valid,
+    output logic [QPN_W-1:0] wake_qpn,
+    input  logic             wake_ready
 );
 
   // ===========================================================================
@@ -46,12 +46,56 @@ module lyr_wqe_prefetch_wait
   logic [NUM_QP-1:0] wait_cap;
   logic [NUM_QP-1:0] wait_free;
 
-  assign query_cap  = wait_cap[query_qpn];
-  assign query_free = wait_free[query_qpn];
+  // The query is made in stage 2 and read at the commit in stage 3. An update of the same QP
+  // lands three cycles before its next commit, and a wake clear that slips in between only
+  // repeats a fetch request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_cap  <= 1'b0;
+      query_free <= 1'b0;
+    end else begin
+      query_cap  <= wait_cap[query_qpn];
+      query_free <= wait_free[query_qpn];
+    end
+  end
 
   logic wake_take;
 
   assign wake_take = wake_valid & wake_ready;
+
+  // The updates reach the bitmaps a cycle late, so the late clear conditions and the wake
+  // handshake each feed one flop and not the 1,024-way decode. The next operation of the same QP
+  // commits three cycles later at the earliest, and the scanner rests after a wake.
+  logic             upd_q;
+  logic [QPN_W-1:0] upd_qpn_q;
+  logic             set_cap_q;
+  logic             clr_cap_q;
+  logic             set_free_q;
+  logic             clr_free_q;
+  logic             wake_take_q;
+  logic [QPN_W-1:0] wake_qpn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_q       <= 1'b0;
+      upd_qpn_q   <= '0;
+      set_cap_q   <= 1'b0;
+      clr_cap_q   <= 1'b0;
+      set_free_q  <= 1'b0;
+      clr_free_q  <= 1'b0;
+      wake_take_q <= 1'b0;
+      wake_qpn_q  <= '0;
+    end else begin
+      upd_q       <= set_cap | clr_cap | set_free | clr_free;
+      upd_qpn_q   <= upd_qpn;
+      set_cap_q   <= set_cap;
+      clr_cap_q   <= clr_cap;
+      set_free_q  <= set_free;
+      clr_free_q  <= clr_free;
+      wake_take_q <= wake_take;
+      wake_qpn_q  <= wake_qpn;
+    end
+  end
 
   // a commit update of the same QP wins over the scanner clear
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,11 +103,11 @@ module lyr_wqe_prefetch_wait
       wait_cap  <= '0;
       wait_free <= '0;
     end else begin
-      if (wake_take) wait_free[wake_qpn] <= 1'b0;
-      if (set_cap) wait_cap[upd_qpn] <= 1'b1;
-      else if (clr_cap) wait_cap[upd_qpn] <= 1'b0;
-      if (set_free) wait_free[upd_qpn] <= 1'b1;
-      else if (clr_free) wait_free[upd_qpn] <= 1'b0;
+      if (wake_take_q) wait_free[wake_qpn_q] <= 1'b0;
+      if (set_cap_q) wait_cap[upd_qpn_q] <= 1'b1;
+      else if (clr_cap_q) wait_cap[upd_qpn_q] <= 1'b0;
+      if (set_free_q) wait_free[upd_qpn_q] <= 1'b1;
+      else if (clr_free_q) wait_free[upd_qpn_q] <= 1'b0;
     end
   end
 
@@ -74,14 +118,14 @@ module lyr_wqe_prefetch_wait
   logic [GROUPS-1:0] group_any;
   logic              scan_go;
   logic              group_found;
-  logic [GRP_W-1:0]  group_pick;
-  logic [GRP_W-1:0]  group_ptr;
+  logic [ GRP_W-1:0] group_pick;
+  logic [ GRP_W-1:0] group_ptr;
   logic              group_valid;
-  logic [GRP_W-1:0]  group_sel;
-  logic [GROUP-1:0]  group_word;
+  logic [ GRP_W-1:0] group_sel;
+  logic [ GROUP-1:0] group_word;
   logic              bit_found;
-  logic [BIT_W-1:0]  bit_pick;
-  logic [2:0]        gap;
+  logic [ BIT_W-1:0] bit_pick;
+  logic [       2:0] gap;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) group_any[g] = |wait_free[g*GROUP+:GROUP];
@@ -155,7 +199,7 @@ module lyr_wqe_prefetch_wait
     end
   end
 
-  assign active = group_valid | wake_valid | (gap != '0);
+  assign active = group_valid | wake_valid | (gap != '0) | upd_q | wake_take_q;
 
   // ===========================================================================
   // Assertions

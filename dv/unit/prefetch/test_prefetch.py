@@ -579,7 +579,7 @@ async def start(dut, seed, **settings):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_ring_wrap(dut):
     """Small rings wrap many times, with WQEs of one to four slots across the wrap and 256-byte boundaries."""
     h = await start(dut, 101, latency=(2, 40), ar_ready_rate=0.7, wqe_ready_rate=0.8)
@@ -617,7 +617,7 @@ async def test_ring_wrap(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reverse_return(dut):
     """One doorbell for eight WQEs, fetches returned newest first, a 2-slot WQE straddling two fetches."""
     h = await start(dut, 202, r_mode="reverse", reverse_batch=2, latency=(0, 0))
@@ -641,7 +641,7 @@ async def test_reverse_return(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_cap_and_reserve(dut):
     """Many QPs compete for the 128 slots: the 16-slot cap, the four reserved slots and the wake-ups."""
     h = await start(dut, 303, latency=(5, 80), release_delay=(0, 40), wqe_ready_rate=0.5)
@@ -663,7 +663,7 @@ async def test_cap_and_reserve(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_slot_cap(dut):
     """A QP with 40 WQEs posted holds 16 slots, and its own releases restart the fetch."""
     h = await start(dut, 333, latency=(2, 20))
@@ -682,7 +682,7 @@ async def test_slot_cap(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reserve_completes_short_heads(dut):
     """Blocked QPs fill the buffer, and WQEs split by 256-byte boundaries still complete from the reserve."""
     h = await start(dut, 404, latency=(3, 20))
@@ -717,7 +717,7 @@ async def test_reserve_completes_short_heads(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reserve_exact_fit(dut):
     """A short head that needs three slots is woken when exactly three become free."""
     h = await start(dut, 454, latency=(20, 30))
@@ -754,7 +754,7 @@ async def test_reserve_exact_fit(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_doorbell_races_wrap(dut):
     """Doorbells land while fetches near the ring end and the 16-bit index wrap are in flight."""
     h = await start(dut, 505, latency=(1, 12), release_delay=(0, 3))
@@ -775,7 +775,7 @@ async def test_doorbell_races_wrap(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_every_ring_size(dut):
     """Rings of 16 to 32,768 slots at 256-byte offsets inside a 4 KB page, started near the ring end."""
     h = await start(dut, 606, latency=(1, 10))
@@ -800,7 +800,7 @@ async def test_every_ring_size(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_back_to_back_heads(dut):
     """Head requests for prefetched WQEs every two cycles stream with no gap after a fixed latency."""
     h = await start(dut, 707, latency=(1, 4), release_delay=(1000000, 1000000))
@@ -840,7 +840,7 @@ async def test_back_to_back_heads(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_ring_cfg_drops_stale(dut):
     """A QP rewritten with fetches in flight drops the old data and frees every slot."""
     h = await start(dut, 808, latency=(20, 60), check_reserve=False)
@@ -874,7 +874,7 @@ async def test_ring_cfg_drops_stale(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with fetches and streams in flight, requests held through reset and in its first cycle."""
     h = await start(dut, 909, latency=(10, 40), release_delay=(0, 10))
@@ -917,7 +917,7 @@ async def test_reset_mid_traffic(dut):
     await h.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_flush_refetch(dut):
     """A rewind drops the QP's slots and fetches in flight and refetches from an earlier WQE."""
     h = await start(dut, 1212, latency=(5, 40), check_reserve=False)
