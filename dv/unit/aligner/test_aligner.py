@@ -16,6 +16,7 @@ CLOCK_NS = 2
 LANES = 32
 BLOCK = 512
 FULL = os.environ.get("LYR_TEST_SIZE") == "full"
+TIME_SCALE = 40 if FULL else 1
 
 # -----------------------------------------------------------------------------
 # Reference model
@@ -225,7 +226,7 @@ def check_bubbles(packets, idle):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000 * TIME_SCALE, timeout_unit="us")
 async def test_every_lane_pair(dut):
     """Every host lane x frame lane, lengths 1 to 600 (a spread of them unless full size)."""
     env = AlignerEnv(dut, 11)
@@ -246,7 +247,7 @@ async def test_every_lane_pair(dut):
     dut._log.info(f"{total} packets checked")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_scattered_full_rate(dut):
     """Packets of many SGEs at random lanes, input always offered and output always ready."""
     env = AlignerEnv(dut, 12)
@@ -258,7 +259,7 @@ async def test_scattered_full_rate(dut):
     dut._log.info(f"{len(packets)} packets, {sum(idle)} idle cycles inside packets")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_gaps_backpressure_drops(dut):
     """Input gaps, random output stalls and drop markers between packets."""
     env = AlignerEnv(dut, 13)

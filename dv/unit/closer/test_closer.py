@@ -379,7 +379,7 @@ class CrcBench:
             assert got == want, f"case {index} (lead {lead}, {len(data)} bytes): {got:#010x}, want {want:#010x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def crc_random_frames(dut):
     """Random frames of 1 to 600 bytes at random start lanes, with gaps."""
     bench = CrcBench(dut, seed=21)
@@ -390,7 +390,7 @@ async def crc_random_frames(dut):
     await bench.check(cases, gap_chance=0.3)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def crc_every_byte_enable(dut):
     """Every first-beat and last-beat enable pattern, back to back."""
     bench = CrcBench(dut, seed=22)
@@ -410,7 +410,7 @@ async def crc_every_byte_enable(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def closer_every_length(dut):
     """Payload lengths 0 to 300 under every header, random gaps and backpressure."""
     bench = Bench(dut, seed=31)
@@ -426,7 +426,7 @@ async def closer_every_length(dut):
     assert bench.events == len(frames), f"{bench.events} frame events for {len(frames)} frames"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_long_frames(dut):
     """Frames up to 4,096 bytes of payload, longer than the FIFO, with long stalls."""
     bench = Bench(dut, seed=32)
@@ -437,7 +437,7 @@ async def closer_long_frames(dut):
     await bench.run(frames, lead_gap=0.5)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_drop(dut):
     """Packets whose payload failed leave no trace, before or after good ones."""
     bench = Bench(dut, seed=33)
@@ -451,7 +451,7 @@ async def closer_drop(dut):
     assert bench.events == sum(not frame.drop for frame in frames)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_bubbles_ready_mac(dut):
     """A MAC that is always ready sees no gap inside a frame while the payload
     takes its stated bubbles, also with counts past what the FIFO holds."""
@@ -466,7 +466,7 @@ async def closer_bubbles_ready_mac(dut):
     await bench.run(frames, lead_gap=0.6)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_full_rate(dut):
     """64-byte Sends back to back leave one every four cycles, and a random mix
     keeps the output busy every cycle."""
@@ -493,7 +493,7 @@ async def closer_full_rate(dut):
     assert cycles - bench.out_beats <= 2, f"{bench.out_beats} beats took {cycles} cycles"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_latency(dut):
     """Cycles from the first header beat to the first output beat, idle closer."""
     bench = Bench(dut, seed=36)
@@ -510,7 +510,7 @@ async def closer_latency(dut):
         assert latency <= 12
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_reset_mid_traffic(dut):
     """A reset in mid-frame empties the closer, nothing is taken while it lasts,
     and frames sent from the first cycle after it come out whole."""

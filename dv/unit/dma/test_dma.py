@@ -31,6 +31,7 @@ HEADER_LANES = (54 % LANES, 58 % LANES, 70 % LANES)
 RESP_OKAY = 0
 RESP_SLVERR = 2
 FULL = os.environ.get("LYR_TEST_SIZE") == "full"
+TIME_SCALE = 10 if FULL else 1
 
 # -----------------------------------------------------------------------------
 # Layouts of lyr_pkg, first field in the top bits
@@ -264,6 +265,8 @@ class DmaEnv:
         self.first_beat_cycle = None
         self.last_beat_cycle = None
         self.ar_seen = 0
+        self.return_stage = None
+        self.r_taken = False
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -344,8 +347,19 @@ class DmaEnv:
         resp = RESP_SLVERR if burst["error"] == beat else RESP_OKAY
         return {"id": self.r_current, "data": data, "resp": resp, "last": int(beat == burst["len"])}
 
+    def check_return_stage(self):
+        # The stage behind R may load only from an accepted beat, so idle R cycles toggle no flops.
+        issue = self.dut.u_issue
+        stage = (int(issue.r1_err.value), int(issue.r1_last.value))
+        assert self.return_stage is None or stage == self.return_stage or self.r_taken, (
+            f"cycle {self.cycle}: read return stage loaded without an R beat"
+        )
+        self.return_stage = stage
+        self.r_taken = self.dut.r_valid.value == 1 and self.dut.r_ready.value == 1
+
     def sample(self):
         dut = self.dut
+        self.check_return_stage()
 
         if self.cmd_offer is not None and dut.dma_cmd_ready.value == 1:
             self.cmd_offer = None
@@ -446,14 +460,22 @@ class DmaEnv:
             )
 
     async def drain(self, cycles=16):
-        """After the last output, active must fall and nothing more may come out."""
+        """After the last output, active and the reorder-buffer enables must fall and nothing more may come out."""
+        rob = self.dut.u_rob
         low_at = None
+        ram_low_at = None
         for count in range(cycles + 8):
             await self.step()
             if self.dut.active.value == 0 and low_at is None:
                 low_at = count
+            ram_on = int(rob.re.value) != 0 or int(rob.we.value) != 0
+            if ram_on:
+                ram_low_at = None
+            elif ram_low_at is None:
+                ram_low_at = count
         assert low_at is not None and low_at <= cycles, "active still high after traffic"
         assert self.dut.active.value == 0, "active rose again without input"
+        assert ram_low_at is not None and ram_low_at <= cycles, "reorder buffer enabled while idle"
         assert not self.bursts and not self.expected_reads, "reads left over"
 
     def check_bubbles(self):
@@ -488,7 +510,7 @@ def busy_channels(env):
     env.err_ready_chance = 0.5
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200 * TIME_SCALE, timeout_unit="us")
 async def test_random_traffic(dut):
     """SGL and inline packets, reads returned out of order and interleaved, backpressure."""
     env = DmaEnv(dut, 21)
@@ -504,7 +526,7 @@ async def test_random_traffic(dut):
     dut._log.info(f"{len(packets)} packets, {reads} reads, {env.beats_out} beats, worst bubbles {worst}")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50 * TIME_SCALE, timeout_unit="us")
 async def test_small_sges_full_rate(dut):
     """Many tiny unaligned SGEs behind a large one, output always ready: the bubble bound."""
     env = DmaEnv(dut, 22)
@@ -524,7 +546,7 @@ async def test_small_sges_full_rate(dut):
     dut._log.info(f"worst idle cycles inside a packet: {worst}")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200 * TIME_SCALE, timeout_unit="us")
 async def test_full_resources(dut):
     """Output held back, then long read latency: slots, regions, tags and the inline FIFO fill."""
     env = DmaEnv(dut, 26)
@@ -553,7 +575,7 @@ async def test_full_resources(dut):
     assert env.peaks == {"packet slots": 32, "regions": 48, "read tags": 32, "inline beats": 14}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_idle_read_channel(dut):
     """R carries random ID, data, response and last in every cycle without rvalid, while
     many bursts are open: only beats with rvalid may move a tag."""
@@ -576,7 +598,7 @@ async def test_idle_read_channel(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50 * TIME_SCALE, timeout_unit="us")
 async def test_inline_trickle(dut):
     """Runs of inline packets whose beats arrive slowly, so that a packet waits for its last
     beat while the one before it claims beats from the same FIFO."""
@@ -598,7 +620,7 @@ async def test_inline_trickle(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_read_errors(dut):
     """Error responses: one drop beat per failed packet, later packets of the QP dropped too."""
     env = DmaEnv(dut, 23)
@@ -638,7 +660,7 @@ async def test_read_errors(dut):
     dut._log.info(f"{failed} failed packets, {dropped} dropped, {len(env.errors)} read errors reported")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with reads outstanding and payload queued, then traffic from the first cycle."""
     env = DmaEnv(dut, 24)
@@ -664,7 +686,7 @@ async def measure(env, packets):
     return env.beats_out / span
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_throughput(dut):
     """Beats per cycle of 4 KB packets with the output always ready."""
     env = DmaEnv(dut, 25)

@@ -287,7 +287,7 @@ class Bench:
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def random_headers(dut):
     """Random descriptors, gaps and backpressure, checked byte for byte."""
     bench = Bench(dut, seed=11)
@@ -300,7 +300,7 @@ async def random_headers(dut):
     bench.check(descs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def global_settings(dut):
     """Source MAC and TTL from the global settings, with checksum carries at TTL 255."""
     bench = Bench(dut, seed=12)
@@ -314,7 +314,7 @@ async def global_settings(dut):
         bench.check(descs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def checksum_all_ones(dut):
     """Fields whose ones' complement sum is 0xFFFF, giving a checksum of zero."""
     bench = Bench(dut, seed=13)
@@ -335,7 +335,7 @@ async def checksum_all_ones(dut):
     bench.check(descs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def full_rate(dut):
     """Back-to-back descriptors give one header beat every cycle."""
     bench = Bench(dut, seed=14)
@@ -348,7 +348,7 @@ async def full_rate(dut):
     assert bench.idle_cycles == 0, f"{bench.idle_cycles} idle cycles between header beats"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def reset_mid_traffic(dut):
     """A reset with headers in flight, then clean headers from the first cycle after it."""
     bench = Bench(dut, seed=15)

@@ -303,7 +303,7 @@ class Traffic:
             await self.bench.run(1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_forwarding_random(dut):
     """QP context store forwarding: all four clients on a few QPs."""
     bench = await start(dut, 11)
@@ -324,7 +324,7 @@ async def test_forwarding_random(dut):
     assert bench.stalls > 10, "the fill hazard was not exercised"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_forwarding_crowded(dut):
     """Nine QPs for eight entries, heavy writes from the retransmit and register clients."""
     bench = await start(dut, 12)
@@ -343,7 +343,7 @@ async def test_forwarding_crowded(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_hazards_directed(dut):
     """Back-to-back requests on one QP in every order that meets a fill or a check-in."""
     bench = await start(dut, 13)
@@ -378,7 +378,7 @@ async def test_hazards_directed(dut):
     assert bench.stalls > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_checkout_full(dut):
     """A ninth checkout waits, while reads on every client keep flowing."""
     bench = await start(dut, 14)
@@ -407,7 +407,7 @@ async def test_checkout_full(dut):
     assert not bench.model.checked_out
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_issue_rate(dut):
     """One request per cycle, and a checkout every two cycles beside check-ins."""
     bench = await start(dut, 15)
@@ -441,7 +441,7 @@ async def test_issue_rate(dut):
     assert sum(gaps) <= 2 * len(gaps) + 2, f"checkout rate below one in two cycles: gaps {gaps}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with requests in flight, then an access in the first cycle after release."""
     bench = await start(dut, 16)

@@ -385,7 +385,7 @@ def named_registers():
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_header(dut):
     """Every offset, field, layout and code of the C header."""
     values = header()
@@ -521,7 +521,7 @@ async def test_header(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reset_first_access(dut):
     """No completion during reset, and accesses in the first cycle after it."""
     cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
@@ -575,7 +575,7 @@ async def test_reset_first_access(dut):
         assert await apb.read(address) == 0, f"{address:#x} not reset"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_access_through_reset(dut):
     """An access whose setup or access phase is held through reset completes with one wait
     state: a read returns the register, a write takes effect and a doorbell is queued once."""
@@ -626,7 +626,7 @@ async def test_access_through_reset(dut):
             assert await apb.read(address) == data, where
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_map(dut):
     """Every header offset through APB: reset value, write mask, W1C,
     write-only, reserved addresses and PSLVERR."""
@@ -717,7 +717,7 @@ async def test_map(dut):
     assert glb == {"enable": 1, "src_mac": 0x112233445566, "ttl": 0xFF, "prescale": 0x2345}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_status_and_ackreq(dut):
     """STATUS bits from their sources, QP_CMD errors and the AckReq interval."""
     apb, fabric = await start(dut, 6)
@@ -764,7 +764,7 @@ async def test_status_and_ackreq(dut):
     await apb.write(0x0034, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_doorbells(dut):
     """Doorbells queue eight deep and wait in the access phase while the queue is full."""
     apb, fabric = await start(dut, 2)
@@ -782,7 +782,7 @@ async def test_doorbells(dut):
     assert await apb.read(0x0030) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_qp_commands(dut):
     """WRITE, READ and MODIFY hold the QP and fan out in order, with header field positions."""
     apb, fabric = await start(dut, 3)
@@ -853,7 +853,7 @@ async def test_qp_commands(dut):
         assert fabric.memory[qpn] == modified
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_cq_table(dut):
     """Producer index and phase follow completions, and LOG_SIZE writes reset them."""
     apb, fabric = await start(dut, 4)
@@ -907,7 +907,7 @@ async def test_cq_table(dut):
     assert await apb.read(CQ_BASE + 32 * 3 + 0xC) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_cq_wrap_sizes(dut):
     """The phase wraps at the reset size, follows every LOG_SIZE rewrite, and a LOG_SIZE
     write meeting an advance of the same CQ wins with its new size."""
@@ -1029,7 +1029,7 @@ async def read_bytes(apb):
     return ((await apb.read(0x013C)) << 32) | low
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_counters(dut):
     """Every counter against a model, the 64-bit byte counter across its carry, and wrap."""
     apb, fabric = await start(dut, 5)
@@ -1083,7 +1083,7 @@ async def test_counters(dut):
     assert await apb.read(COUNTERS["FRAMES"]) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_error_log(dut):
     """The last error of each kind, overrun, W1C of its flags, and the QP_ERROR cause."""
     apb, fabric = await start(dut, 7)
@@ -1130,7 +1130,7 @@ async def test_error_log(dut):
     assert await apb.read(error_address(3, True)) == 100
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_interrupts(dut):
     """Raise, mask and clear of every interrupt cause."""
     apb, fabric = await start(dut, 8)
@@ -1212,7 +1212,7 @@ async def idle_cycles(dut, fabric, limit=200):
     raise AssertionError("active never fell")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_idle(dut):
     """active falls within 16 cycles of the last access and fan-out."""
     apb, fabric = await start(dut, 9)

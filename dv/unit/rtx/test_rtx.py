@@ -720,7 +720,7 @@ def check_all_completed(bench, requesters):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_coalesced_random(dut):
     """Random messages on eight QPs, coalesced ACKs, Read responses, duplicates."""
     bench = Bench(dut, 21)
@@ -752,7 +752,7 @@ async def test_coalesced_random(dut):
     dut._log.info("idle %d cycles after the last record", idle)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_read_retirement(dut):
     """A Read completes only with its last response, and an ACK past it stops there."""
     bench = Bench(dut, 22)
@@ -811,7 +811,7 @@ async def test_read_retirement(dut):
     assert bench.credits == 7 + 3 + 2 + 9
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_drops(dut):
     """Duplicate, stale and out-of-window records, NAKs, read errors and non-RTS QPs."""
     bench = Bench(dut, 23)
@@ -860,7 +860,7 @@ async def test_drops(dut):
     assert bench.got.get(10, 0) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_ack_after_issue(dut):
     """ACKs sent one cycle after their issue records, behind a queue of issue records (R20)."""
     bench = Bench(dut, 24)
@@ -891,7 +891,7 @@ async def test_ack_after_issue(dut):
     check_all_completed(bench, requesters)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_pool_fill(dut):
     """Fill the pool to 5,120 entries, with one open message per QP, and drain it (R12)."""
     bench = Bench(dut, 25)
@@ -932,7 +932,7 @@ async def test_pool_fill(dut):
     assert bench.credits == 1024 * 13
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with records in flight, then the first records in the first cycle after release."""
     bench = Bench(dut, 26)
@@ -962,7 +962,7 @@ async def test_reset_mid_traffic(dut):
         check_all_completed(bench, requesters)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_rates(dut):
     """Issue records at one per two cycles, and one retirement per cycle in a walk."""
     bench = Bench(dut, 27)
@@ -996,7 +996,7 @@ async def test_rates(dut):
     check_all_completed(bench, requesters)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_completion_stall(dut):
     """A stalled completion port holds back acknowledgements, then issue records."""
     bench = Bench(dut, 28)
@@ -1075,7 +1075,7 @@ def replay(requester, wqes, rewind):
         psn = requester.psn
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_nak_rewind(dut):
     """NAKs inside a Write, at a message start and inside a Read: truncation, credits, send state."""
     bench = Bench(dut, 41)

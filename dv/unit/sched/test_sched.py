@@ -484,7 +484,7 @@ async def bring_up(env, weights, wqes=math.inf, packets_per_wqe=1):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_wrr_shares(dut):
     """Weights 1, 4 and 16 keep their shares with grants busy for many cycles (R18, case 6)."""
     env = await make_env(dut, 11)
@@ -513,7 +513,7 @@ async def test_wrr_shares(dut):
             await env.reset()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_wrr_many_qps(dut):
     """Shares hold with 96 QPs, eight packets per WQE and has-work gaps between WQEs."""
     env = await make_env(dut, 12)
@@ -532,7 +532,7 @@ async def test_wrr_many_qps(dut):
     env.check_credits()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_grant_rate(dut):
     """Several eligible QPs get at least one packet grant every two cycles."""
     env = await make_env(dut, 13)
@@ -553,7 +553,7 @@ async def test_grant_rate(dut):
         await env.reset()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_hold_offsets(dut):
     """A hold on every cycle offset around a grant is never passed by a grant (R6)."""
     env = await make_env(dut, 14)
@@ -605,7 +605,7 @@ async def test_hold_offsets(dut):
                 assert outcome.count(1) == 1, "a hold in the cycle of the grant decision must cancel the grant"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_hold_owners(dut):
     """Each owner has its own hold bit and gets exactly one acknowledgement per hold (R7)."""
     env = await make_env(dut, 15)
@@ -662,7 +662,7 @@ async def test_hold_owners(dut):
     env.check_credits()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_credits(dut):
     """Credits are taken at grant, answered as min(want, free) and returned to exactly 4,096."""
     env = await make_env(dut, 16)
@@ -709,7 +709,7 @@ async def test_credits(dut):
     assert int(dut.credit_free.value) == CREDITS - 255
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_fetch_fairness(dut):
     """The fetch picker serves fetch-needed QPs round robin, one request at a time."""
     env = await make_env(dut, 17)
@@ -745,7 +745,7 @@ async def test_fetch_fairness(dut):
     await env.until(lambda: not int(dut.active.value), 20, "idle after fetches")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_random_traffic(dut):
     """Holds, blocks, weight writes, credits and work changes at random, with every check on."""
     env = await make_env(dut, 18)
@@ -800,7 +800,7 @@ async def test_random_traffic(dut):
     assert env.packet_grants > 2000 and len(env.hold_acks) > 50
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_idle_and_reset(dut):
     """Idle within 16 cycles with no RAM access, and a reset in mid-traffic clears everything."""
     env = await make_env(dut, 19)
