@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import ast
 import csv
 import re
 import shutil
@@ -16,7 +17,16 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent.parent
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 ENABLED = Path(__file__).resolve().parent / "enabled.txt"
+WAIVERS = Path(__file__).resolve().parent / "waivers.txt"
 BUILD = REPO / "build" / "mutants"
+
+# Seconds a mutant's simulation or proof may run. Each unit test stops itself on a hang long
+# before this, so reaching it is reported as hung and counts as a survivor, never a kill.
+SIM_LIMIT = 1200
+PROOF_LIMIT = 3600
+PROOF_JOBS = 2
+MAX_WAIVERS = 2
+HUNG = re.compile(r"simulator exit code (137|-9)\b")
 
 # -----------------------------------------------------------------------------
 # Units and their files
@@ -152,7 +162,8 @@ def shuf(items, count, seed):
 HEADER = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 PREAMBLE = (
     "# Deliberate test bugs (mutants). Each row is a one-line fault that is applied to a copy of the RTL,\n"
-    "# never to the product, and must be caught by the test named in its last column.\n"
+    "# never to the product, and must be caught by the test named in its last column. An equivalent\n"
+    "# mutant names its eqy proof there instead, and a waived one names waived, with its reason in waivers.txt.\n"
 )
 
 
@@ -237,37 +248,142 @@ def enabled_units():
     return units
 
 
+def locate(row, lines):
+    # Edits above a row move its line, so the old text is looked for nearest the recorded number.
+    # A row whose text occurs nowhere, or twice at the same distance, has lost its line.
+    recorded = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None
+    found.sort(key=lambda index: abs(index - recorded))
+    if len(found) > 1 and abs(found[0] - recorded) == abs(found[1] - recorded):
+        return None
+    return found[0]
+
+
 def apply(row, root):
     path = root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+    index = locate(row, lines)
+    if index is None:
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return index + 1
 
 
-def run_one(row):
-    root = BUILD / row["id"]
+def skipped(folder, names):
+    # Tests read files from all over the tree (the register header, for one), so all of it is copied.
+    skip = {"__pycache__"}
+    if Path(folder) == REPO:
+        skip |= {".git", "build"}
+    return [name for name in names if name in skip]
+
+
+def copy_sources(root, gold):
     if root.exists():
         shutil.rmtree(root)
-    root.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(
-            REPO / folder, root / folder, ignore=shutil.ignore_patterns("__pycache__", "mutants")
-        )
-    if not apply(row, root):
-        return "line gone"
+    shutil.copytree(REPO, root, ignore=skipped)
+    if gold:
+        shutil.copytree(REPO / "rtl", root / "gold")
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVERS.is_file():
+        for line in WAIVERS.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line:
+                key, _, reason = line.partition(" ")
+                waivers[key] = reason.strip()
+    return waivers
+
+
+def unwatched_tests(path):
+    # A test without a timeout runs a hung mutant into the wall-clock limit, where it is no kill.
+    names = []
+    for node in ast.parse(path.read_text()).body:
+        if not isinstance(node, ast.AsyncFunctionDef):
+            continue
+        for decorator in node.decorator_list:
+            call = decorator if isinstance(decorator, ast.Call) else None
+            target = call.func if call else decorator
+            if isinstance(target, ast.Attribute) and target.attr == "test":
+                if not call or not any(keyword.arg == "timeout_time" for keyword in call.keywords):
+                    names.append(node.name)
+    return names
+
+
+def run_test(row, root):
     kind, _, name = row["test"].partition(":")
-    command = [sys.executable, str(root / "dv" / "run.py"), kind] + ([name] if name else [])
+    if kind == "unit":
+        unwatched = unwatched_tests(root / "dv" / "unit" / name / f"test_{name}.py")
+        if unwatched:
+            return f"no timeout on {', '.join(unwatched)}"
+    command = [sys.executable, str(root / "dv" / "run.py"), "--timeout", str(SIM_LIMIT), kind]
+    command += [name] if name else []
     result = subprocess.run(command, cwd=root, capture_output=True, text=True)
     log = result.stdout + result.stderr
     (root / "run.log").write_text(log)
     if re.search(r"^FAIL  \S+ build:", log, re.MULTILINE):
         return "build error"
-    return "killed" if result.returncode != 0 else "survived"
+    if HUNG.search(log):
+        return "hung"
+    if result.returncode == 0:
+        return "survived"
+
+    # Only a test that ran and failed is a kill, never a runner that could not start.
+    failed = re.findall(r"^FAIL  (\S+::\S+)", log, re.MULTILINE)
+    if not failed:
+        return "run error"
+    more = f" and {len(failed) - 1} more" if len(failed) > 1 else ""
+    return f"killed by {failed[0]}{more}"
+
+
+def run_proof(row, root):
+    # The proof reads the original RTL from gold/ and the mutated copy from rtl/.
+    proof = REPO / row["test"].partition(":")[2]
+    if not proof.is_file():
+        return "no proof"
+    command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "proof", str(proof)]
+    environment = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(
+            command, cwd=root, capture_output=True, text=True, env=environment, timeout=PROOF_LIMIT
+        )
+    except FileNotFoundError:
+        return "no prover"
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    log = result.stdout + result.stderr
+    (root / "run.log").write_text(log)
+    if result.returncode == 0 and "DONE (PASS" in log:
+        return "proved"
+    return "not proved"
+
+
+def run_one(row):
+    root = BUILD / row["id"]
+    kind = row["test"].partition(":")[0]
+    if kind == "waived":
+        return "waived" if read_waivers().get(row["id"]) else "no reason in waivers.txt"
+    copy_sources(root, gold=kind == "eqy")
+    line = apply(row, root)
+    if line is None:
+        return "line gone"
+    outcome = run_proof(row, root) if kind == "eqy" else run_test(row, root)
+    return outcome if str(line) == row["line"] else f"{outcome} (at line {line})"
+
+
+def run_control(test):
+    # A kill counts only where the same test passes on an unmutated copy.
+    root = BUILD / f"control_{test.replace(':', '_')}"
+    copy_sources(root, gold=False)
+    return run_test({"test": test}, root)
+
+
+PASSING = ("killed", "proved", "waived")
 
 
 def run(ids, jobs):
@@ -277,11 +393,30 @@ def run(ids, jobs):
     if not selected:
         print("error: no mutant selected (enabled units: %s)" % (sorted(units) or "none"))
         return 1
+    waived = {row["id"] for row in rows if row["test"] == "waived"} | set(read_waivers())
+    if len(waived) > MAX_WAIVERS:
+        print(f"error: {len(waived)} mutants waived, at most {MAX_WAIVERS} are allowed")
+        return 1
     failures = 0
+    tests = sorted({row["test"] for row in selected if row["test"].startswith(("unit:", "top:"))})
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome in zip(selected, pool.map(run_one, selected)):
-            print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome}")
-            if outcome != "killed":
+        # Proofs take longest and need no control, so they start first.
+        pending = {
+            row["id"]: pool.submit(run_one, row) for row in selected if row["test"] not in tests
+        }
+        broken = set()
+        for test, outcome in zip(tests, pool.map(run_control, tests)):
+            print(f"control  {test:32s} {'passes' if outcome == 'survived' else outcome}", flush=True)
+            if outcome != "survived":
+                broken.add(test)
+        for row in selected:
+            if row["id"] not in pending and row["test"] not in broken:
+                pending[row["id"]] = pool.submit(run_one, row)
+        for row in selected:
+            future = pending.get(row["id"])
+            outcome = future.result() if future else "test fails without the mutant"
+            print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome}", flush=True)
+            if not outcome.startswith(PASSING):
                 failures += 1
     print(f"{len(selected) - failures} passed, {failures} failed")
     return 1 if failures else 0
