@@ -490,7 +490,11 @@ listed in the following table.
 +-----------+------+-----------------+----------------------------------------------------------------+
 | 282:267   | 16   | ip_csum_part    | computed by the block (section 8.2)                            |
 +-----------+------+-----------------+----------------------------------------------------------------+
-| 403:283   | 121  | reserved        | written as zero                                                |
+| 378:283   | 96   | reserved        | written as zero                                                |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 402:379   | 24   | horizon         | send state: live PSN before the rewind that started a replay   |
++-----------+------+-----------------+----------------------------------------------------------------+
+| 403       | 1    | replay          | send state: a replay is running (section 10)                   |
 +-----------+------+-----------------+----------------------------------------------------------------+
 | 435:404   | 32   | sge_ofs         | send state: offset in the current SGE                          |
 +-----------+------+-----------------+----------------------------------------------------------------+

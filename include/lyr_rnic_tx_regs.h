@@ -370,6 +370,10 @@
 #define LYR_QPC_MAX_RD_WIDTH             5u
 #define LYR_QPC_IP_CSUM_PART_LSB         267u
 #define LYR_QPC_IP_CSUM_PART_WIDTH       16u
+#define LYR_QPC_HORIZON_LSB              379u
+#define LYR_QPC_HORIZON_WIDTH            24u
+#define LYR_QPC_REPLAY_LSB               403u
+#define LYR_QPC_REPLAY_WIDTH             1u
 #define LYR_QPC_SGE_OFS_LSB              404u
 #define LYR_QPC_SGE_OFS_WIDTH            32u
 #define LYR_QPC_SGE_IDX_LSB              436u

@@ -195,17 +195,21 @@ package lyr_pkg;
   // QP context word
   // ===========================================================================
 
+  // The replay fields are written by a rewind and cleared by the segmenter once
+  // the live PSN reaches the horizon.
   typedef struct packed {
     logic [PSN_W-1:0]  psn;        // live PSN
     logic [WIDX_W-1:0] wqe_idx;    // head WQE ring index
     logic [LEN_W-1:0]  msg_ofs;    // bytes of the head message already issued
     logic [3:0]        sge_idx;
     logic [LEN_W-1:0]  sge_ofs;
+    logic              replay;     // a replay is running
+    logic [PSN_W-1:0]  horizon;    // live PSN before the replay's rewind
   } send_state_t;
 
   typedef struct packed {
-    send_state_t       send;           // bits 511:404
-    logic [120:0]      rsvd;
+    send_state_t       send;           // bits 511:379
+    logic [95:0]       rsvd;
     logic [15:0]       ip_csum_part;   // ones' complement partial sum
     logic [4:0]        max_rd;         // outstanding Read request limit, 0 means 16
     logic [2:0]        rnr_retry;
@@ -283,6 +287,7 @@ package lyr_pkg;
 
   // registers to retransmit
   typedef struct packed {
+    logic              modify;     // MODIFY command, else a context WRITE
     logic [QPN_W-1:0]  qpn;
     logic [CQN_W-1:0]  cqn;
     logic [2:0]        pmtu;
@@ -450,7 +455,8 @@ package lyr_pkg;
   typedef enum logic [1:0] {
     ISS_MESSAGE  = 2'd0,           // a message started
     ISS_READ     = 2'd1,           // a further Read request of a message
-    ISS_HOLD_ACK = 2'd2
+    ISS_HOLD_ACK = 2'd2,
+    ISS_REPLAY   = 2'd3            // a packet or Read request before the replay horizon
   } iss_kind_e;
 
   typedef struct packed {
@@ -535,11 +541,44 @@ package lyr_pkg;
   // Recovery channels
   // ===========================================================================
 
-  // retransmit to prefetch: drop the QP's slots and refetch from idx
+  // retransmit to prefetch: drop the QP's slots, then refetch from idx
+  typedef enum logic [1:0] {
+    FLUSH_REWIND = 2'd0,           // refetch and send again
+    FLUSH_ERROR  = 2'd1,           // refetch in flush mode, one flush record per WQE
+    FLUSH_RESET  = 2'd2            // stop fetching until the ring is configured again
+  } flush_mode_e;
+
   typedef struct packed {
     logic [QPN_W-1:0]  qpn;
     logic [WIDX_W-1:0] idx;
+    flush_mode_e       mode;
   } wqe_flush_t;
+
+  // prefetch to retransmit: a complete WQE of a QP in flush mode
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    logic [WIDX_W-1:0] wqe_idx;
+    logic [2:0]        slots;
+    logic [1:0]        wqe_op;
+  } flush_rec_t;
+
+  // timers of the retransmit unit, one deadline per QP
+  typedef enum logic [1:0] {
+    TMR_DISARM = 2'd0,
+    TMR_ACK    = 2'd1,             // local ACK timeout, code is the QP's timeout
+    TMR_RNR    = 2'd2              // RNR delay, code is the NAK's timer field
+  } tmr_op_e;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    tmr_op_e           op;
+    logic [4:0]        code;
+  } tmr_cmd_t;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    tmr_op_e           kind;
+  } tmr_fire_t;
 
   // ===========================================================================
   // Helpers

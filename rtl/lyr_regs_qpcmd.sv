@@ -187,6 +187,8 @@ module lyr_regs_qpcmd
       work.send.msg_ofs <= '0;
       work.send.sge_idx <= '0;
       work.send.sge_ofs <= '0;
+      work.send.replay  <= 1'b0;
+      work.send.horizon <= '0;
     end
     if (state == CMD_READ_WAIT && rsp_match && cmd == QPCMD_MODIFY) begin
       work       <= qpc_t'(qpc_rsp.rdata);
@@ -238,6 +240,7 @@ module lyr_regs_qpcmd
   always_comb begin
     rtx_cfg           = '0;
     rtx_cfg.qpn       = qpn;
+    rtx_cfg.modify    = cmd == QPCMD_MODIFY;
     rtx_cfg.cqn       = work.cqn;
     rtx_cfg.pmtu      = work.pmtu;
     rtx_cfg.timeout   = work.timeout;

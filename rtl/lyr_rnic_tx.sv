@@ -114,6 +114,7 @@ module lyr_rnic_tx
   logic                       block_valid;
   logic [QPN_W-1:0]           block_qpn;
   logic                       block_set;
+  logic                       block_read;
 
   logic                       fetch_need_valid;
   logic [QPN_W-1:0]           fetch_need_qpn;
@@ -128,6 +129,7 @@ module lyr_rnic_tx
   logic                       grant_ready;
   logic                       checkin_valid;
   logic [QPN_W-1:0]           checkin_qpn;
+  logic                       checkin_read_gate;
 
   logic                       credit_ret_valid;
   logic [CRED_W-1:0]          credit_ret;
@@ -156,6 +158,9 @@ module lyr_rnic_tx
   logic                       flush_valid;
   wqe_flush_t                 flush;
   logic                       flush_ready;
+  logic                       flush_rec_valid;
+  flush_rec_t                 flush_rec;
+  logic                       flush_rec_ready;
 
   logic                       build_valid;
   build_cmd_t                 build;
@@ -269,7 +274,7 @@ module lyr_rnic_tx
   assign unit_wake[CG_HDR] = hdr_valid;
   assign unit_wake[CG_CLOSER] = hb_valid | pay_valid;
   assign unit_wake[CG_RTX] = rtx_cfg_valid | iss_valid | ack_valid | rd_err_valid
-      | qpc_rsp_valid[2];
+      | qpc_rsp_valid[2] | flush_rec_valid;
   assign unit_wake[CG_CMPL] = cmpl_valid | cw_b_valid;
   assign unit_wake[CG_AXI] = dma_ar_valid | wqe_ar_valid | cw_aw_valid | cw_w_valid
       | m_axi_rvalid | m_axi_bvalid;
@@ -385,6 +390,7 @@ module lyr_rnic_tx
       .grant_ready        (grant_ready),
       .checkin_valid      (checkin_valid),
       .checkin_qpn        (checkin_qpn),
+      .checkin_read_gate  (checkin_read_gate),
       .hold_valid         (hold_valid),
       .hold               (hold),
       .regs_hold_ack_valid(regs_hold_ack_valid),
@@ -392,6 +398,7 @@ module lyr_rnic_tx
       .block_valid        (block_valid),
       .block_qpn          (block_qpn),
       .block_set          (block_set),
+      .block_read         (block_read),
       .credit_ret_valid   (credit_ret_valid),
       .credit_ret         (credit_ret),
       .cred_req_valid     (cred_req_valid),
@@ -441,7 +448,10 @@ module lyr_rnic_tx
       .release_ready   (release_ready),
       .flush_valid     (flush_valid),
       .flush           (flush),
-      .flush_ready     (flush_ready)
+      .flush_ready     (flush_ready),
+      .flush_rec_valid (flush_rec_valid),
+      .flush_rec       (flush_rec),
+      .flush_rec_ready (flush_rec_ready)
   );
 
   // ===========================================================================
@@ -496,6 +506,7 @@ module lyr_rnic_tx
       .release_ready   (release_ready),
       .checkin_valid   (checkin_valid),
       .checkin_qpn     (checkin_qpn),
+      .checkin_read_gate(checkin_read_gate),
       .cred_req_valid  (cred_req_valid),
       .cred_req        (cred_req),
       .cred_rsp_valid  (cred_rsp_valid),
@@ -638,6 +649,7 @@ module lyr_rnic_tx
       .block_valid     (block_valid),
       .block_qpn       (block_qpn),
       .block_set       (block_set),
+      .block_read      (block_read),
       .qpc_req_valid   (qpc_req_valid[2]),
       .qpc_req         (qpc_req[2]),
       .qpc_req_ready   (qpc_req_ready[2]),
@@ -646,6 +658,9 @@ module lyr_rnic_tx
       .flush_valid     (flush_valid),
       .flush           (flush),
       .flush_ready     (flush_ready),
+      .flush_rec_valid (flush_rec_valid),
+      .flush_rec       (flush_rec),
+      .flush_rec_ready (flush_rec_ready),
       .cmpl_valid      (cmpl_valid),
       .cmpl            (cmpl),
       .cmpl_ready      (cmpl_ready),

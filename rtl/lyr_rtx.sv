@@ -15,6 +15,7 @@ module lyr_rtx
     parameter type      qpc_rsp_t   = lyr_pkg::qpc_rsp_t,
     parameter type      cmpl_t      = lyr_pkg::cmpl_t,
     parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t,
+    parameter type      flush_rec_t = lyr_pkg::flush_rec_t,
     parameter type      stat_ev_t   = lyr_regs_pkg::stat_ev_t
 ) (
     input  logic clk,
@@ -47,6 +48,7 @@ module lyr_rtx
     output logic                   block_valid,
     output logic      [ QPN_W-1:0] block_qpn,
     output logic                   block_set,
+    output logic                   block_read,
 
     // QP context, read-modify-write of held QPs
     output logic     qpc_req_valid,
@@ -59,6 +61,11 @@ module lyr_rtx
     output logic       flush_valid,
     output wqe_flush_t flush,
     input  logic       flush_ready,
+
+    // flush records of QPs in error
+    input  logic       flush_rec_valid,
+    input  flush_rec_t flush_rec,
+    output logic       flush_rec_ready,
 
     // completions
     output logic  cmpl_valid,
@@ -798,6 +805,7 @@ module lyr_rtx
   assign flush_valid = state == ST_APPLY && !apply_flush_done;
   assign flush.qpn = row_key;
   assign flush.idx = head_entry.head.wqe_idx;
+  assign flush.mode = FLUSH_REWIND;
 
   // ===========================================================================
   // Engine sequencing
@@ -1013,9 +1021,12 @@ module lyr_rtx
   assign block_valid = 1'b0;
   assign block_qpn   = '0;
   assign block_set   = 1'b0;
+  assign block_read  = 1'b0;
+
+  assign flush_rec_ready = ready_en;
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rd_err, cmpl_in_ready, ack_head.bth_opcode,
+  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify, cmpl_in_ready, ack_head.bth_opcode,
       retire_entry.slots, retire_entry.first_psn, ctx_word.send, qpc_rsp.qpn, head_entry.done};
 
   assign active = state != ST_IDLE || iss_head_valid || ack_head_valid || cfg_head_valid

@@ -45,6 +45,7 @@ module lyr_sched
     // check-in without release, from segmenter
     input logic             checkin_valid,
     input logic [QPN_W-1:0] checkin_qpn,
+    input logic             checkin_read_gate,
 
     // holds, one per owner
     input  logic      [HOLD_OWNERS-1:0] hold_valid,
@@ -56,6 +57,7 @@ module lyr_sched
     input logic             block_valid,
     input logic [QPN_W-1:0] block_qpn,
     input logic             block_set,
+    input logic             block_read,
 
     // PSN credits
     input  logic                   credit_ret_valid,
@@ -503,6 +505,13 @@ module lyr_sched
   assign active = ((|eligible || send_pick_valid) && free_count != '0) || |fetch_needed
       || fetch_pick_valid || |ack_request || ack_pick_valid || round_end || lookup_valid || wb_valid
       || cfg_pending || cred_pending || cred_rsp_valid || regs_hold_ack_valid || grant_valid;
+
+  // ===========================================================================
+  // Read limit gate
+  // ===========================================================================
+
+  logic unused_read_gate;
+  assign unused_read_gate = ^{checkin_read_gate, block_read};
 
   // ===========================================================================
   // Assertions

@@ -59,6 +59,7 @@ module lyr_segmenter
     // busy clear without release
     output logic             checkin_valid,
     output logic [QPN_W-1:0] checkin_qpn,
+    output logic             checkin_read_gate,
 
     // extra Read credits
     output logic      cred_req_valid,
@@ -423,6 +424,12 @@ module lyr_segmenter
 
   assign active = front_busy || capture_busy || decide_busy || wd_valid || sd_valid
       || early_valid || prep_busy || st_valid || walk_busy || retire_busy;
+
+  // ===========================================================================
+  // Read limit gate
+  // ===========================================================================
+
+  assign checkin_read_gate = 1'b0;
 
   // ===========================================================================
   // Assertions

@@ -13,7 +13,8 @@ module lyr_wqe_prefetch
     parameter type      head_req_t  = lyr_pkg::head_req_t,
     parameter type      wqe_beat_t  = lyr_pkg::wqe_beat_t,
     parameter type      release_t   = lyr_pkg::release_t,
-    parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t
+    parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t,
+    parameter type      flush_rec_t = lyr_pkg::flush_rec_t
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -60,7 +61,12 @@ module lyr_wqe_prefetch
     // retransmit unit, slot flush and refetch
     input  logic                  flush_valid,
     input  wqe_flush_t            flush,
-    output logic                  flush_ready
+    output logic                  flush_ready,
+
+    // flush records of QPs in flush mode
+    output logic                  flush_rec_valid,
+    output flush_rec_t            flush_rec,
+    input  logic                  flush_rec_ready
 );
 
   localparam int SLOTS = CFG.wqe_slots;
@@ -917,6 +923,16 @@ module lyr_wqe_prefetch
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  // ===========================================================================
+  // Flush records
+  // ===========================================================================
+
+  assign flush_rec_valid = 1'b0;
+  assign flush_rec       = '0;
+
+  logic unused_flush_rec;
+  assign unused_flush_rec = ^{flush_rec_ready, in_flush.mode};
 
 `ifndef SYNTHESIS
   a_stage_qpn :

@@ -128,6 +128,8 @@ QPC_FIELDS = {
     "rnr_retry":     (259, 3),
     "max_rd":        (262, 5),
     "ip_csum_part":  (267, 16),
+    "horizon":       (379, 24),
+    "replay":        (403, 1),
     "sge_ofs":       (404, 32),
     "sge_idx":       (436, 4),
     "msg_ofs":       (440, 32),

@@ -26,7 +26,7 @@ CLIENTS = 4
 ENTRIES = 8
 QPN_W = 10
 WORD_W = 512
-SEND_LO = 404
+SEND_LO = 379
 SEND_MASK = ((1 << WORD_W) - 1) ^ ((1 << SEND_LO) - 1)
 WORD_MASK = (1 << WORD_W) - 1
 
