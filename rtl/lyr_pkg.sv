@@ -294,6 +294,7 @@ package lyr_pkg;
     logic [4:0]        timeout;
     logic [2:0]        retry_cnt;
     logic [2:0]        rnr_retry;
+    logic [4:0]        max_rd;
     logic [PSN_W-1:0]  psn;
     logic [2:0]        state;
   } rtx_cfg_t;

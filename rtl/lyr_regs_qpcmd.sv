@@ -246,6 +246,7 @@ module lyr_regs_qpcmd
     rtx_cfg.timeout   = work.timeout;
     rtx_cfg.retry_cnt = work.retry_cnt;
     rtx_cfg.rnr_retry = work.rnr_retry;
+    rtx_cfg.max_rd    = work.max_rd;
     rtx_cfg.psn       = work.send.psn;
     rtx_cfg.state     = work.state;
     rtx_cfg_valid     = state == CMD_CFG && !rtx_done;

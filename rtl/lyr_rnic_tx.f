@@ -35,6 +35,7 @@ rtl/lyr_hdr_builder.sv
 rtl/lyr_crc32_d256.sv
 rtl/lyr_closer_fifo.sv
 rtl/lyr_icrc_closer.sv
+rtl/lyr_rtx_timer.sv
 rtl/lyr_rtx_walk.sv
 rtl/lyr_rtx.sv
 rtl/lyr_cmpl_writer.sv

@@ -129,7 +129,8 @@ module lyr_rnic_tx
   logic                       grant_ready;
   logic                       checkin_valid;
   logic [QPN_W-1:0]           checkin_qpn;
-  logic                       checkin_read_gate;
+  logic                       read_gate_valid;
+  logic [QPN_W-1:0]           read_gate_qpn;
 
   logic                       credit_ret_valid;
   logic [CRED_W-1:0]          credit_ret;
@@ -264,7 +265,7 @@ module lyr_rnic_tx
   assign unit_wake[CG_REGS] = s_apb_psel | qpc_rsp_valid[3] | regs_hold_ack_valid | cq_adv_valid
       | ev_frame | ev_qpc_access | ev_rec_drop | (|stat_ev);
   assign unit_wake[CG_SCHED] = sched_cfg_valid | fetch_need_valid | work_upd_valid | checkin_valid
-      | (|hold_valid) | block_valid | credit_ret_valid | cred_req_valid;
+      | (|hold_valid) | block_valid | credit_ret_valid | cred_req_valid | read_gate_valid;
   assign unit_wake[CG_PREFETCH] = db_valid | ring_cfg_valid | fetch_req_valid | head_req_valid
       | release_valid | wqe_r_valid | flush_valid;
   assign unit_wake[CG_QPC] = |qpc_req_valid;
@@ -286,7 +287,7 @@ module lyr_rnic_tx
   assign unit_hold[CG_SCHED] = regs_hold_ack_valid | cred_rsp_valid;
   assign unit_hold[CG_PREFETCH] = fetch_need_valid | work_upd_valid;
   assign unit_hold[CG_QPC] = (|qpc_rsp_valid) | ev_qpc_access;
-  assign unit_hold[CG_SEG] = checkin_valid | cred_req_valid;
+  assign unit_hold[CG_SEG] = checkin_valid | cred_req_valid | read_gate_valid;
   assign unit_hold[CG_DMA] = 1'b0;
   assign unit_hold[CG_HDR] = 1'b0;
   assign unit_hold[CG_CLOSER] = ev_frame;
@@ -390,7 +391,6 @@ module lyr_rnic_tx
       .grant_ready        (grant_ready),
       .checkin_valid      (checkin_valid),
       .checkin_qpn        (checkin_qpn),
-      .checkin_read_gate  (checkin_read_gate),
       .hold_valid         (hold_valid),
       .hold               (hold),
       .regs_hold_ack_valid(regs_hold_ack_valid),
@@ -399,6 +399,8 @@ module lyr_rnic_tx
       .block_qpn          (block_qpn),
       .block_set          (block_set),
       .block_read         (block_read),
+      .read_gate_valid    (read_gate_valid),
+      .read_gate_qpn      (read_gate_qpn),
       .credit_ret_valid   (credit_ret_valid),
       .credit_ret         (credit_ret),
       .cred_req_valid     (cred_req_valid),
@@ -506,7 +508,8 @@ module lyr_rnic_tx
       .release_ready   (release_ready),
       .checkin_valid   (checkin_valid),
       .checkin_qpn     (checkin_qpn),
-      .checkin_read_gate(checkin_read_gate),
+      .read_gate_valid (read_gate_valid),
+      .read_gate_qpn   (read_gate_qpn),
       .cred_req_valid  (cred_req_valid),
       .cred_req        (cred_req),
       .cred_rsp_valid  (cred_rsp_valid),

@@ -1026,7 +1026,7 @@ module lyr_rtx
   assign flush_rec_ready = ready_en;
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify, cmpl_in_ready, ack_head.bth_opcode,
+  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify, cfg_head.max_rd, cmpl_in_ready, ack_head.bth_opcode,
       retire_entry.slots, retire_entry.first_psn, ctx_word.send, qpc_rsp.qpn, head_entry.done};
 
   assign active = state != ST_IDLE || iss_head_valid || ack_head_valid || cfg_head_valid

@@ -45,7 +45,6 @@ module lyr_sched
     // check-in without release, from segmenter
     input logic             checkin_valid,
     input logic [QPN_W-1:0] checkin_qpn,
-    input logic             checkin_read_gate,
 
     // holds, one per owner
     input  logic      [HOLD_OWNERS-1:0] hold_valid,
@@ -58,6 +57,10 @@ module lyr_sched
     input logic [QPN_W-1:0] block_qpn,
     input logic             block_set,
     input logic             block_read,
+
+    // Read limit gate, from the segmenter
+    input logic             read_gate_valid,
+    input logic [QPN_W-1:0] read_gate_qpn,
 
     // PSN credits
     input  logic                   credit_ret_valid,
@@ -511,7 +514,7 @@ module lyr_sched
   // ===========================================================================
 
   logic unused_read_gate;
-  assign unused_read_gate = ^{checkin_read_gate, block_read};
+  assign unused_read_gate = ^{read_gate_valid, read_gate_qpn, block_read};
 
   // ===========================================================================
   // Assertions

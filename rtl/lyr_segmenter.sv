@@ -59,7 +59,8 @@ module lyr_segmenter
     // busy clear without release
     output logic             checkin_valid,
     output logic [QPN_W-1:0] checkin_qpn,
-    output logic             checkin_read_gate,
+    output logic             read_gate_valid,
+    output logic [QPN_W-1:0] read_gate_qpn,
 
     // extra Read credits
     output logic      cred_req_valid,
@@ -429,7 +430,8 @@ module lyr_segmenter
   // Read limit gate
   // ===========================================================================
 
-  assign checkin_read_gate = 1'b0;
+  assign read_gate_valid = 1'b0;
+  assign read_gate_qpn   = '0;
 
   // ===========================================================================
   // Assertions

@@ -282,7 +282,7 @@ class Harness:
         dut.flush_valid.value = int(self.flush_request is not None)
         if self.flush_request is not None:
             qpn, index, _ = self.flush_request
-            dut.flush.value = (qpn << 16) | index
+            dut.flush.value = (qpn << 18) | (index << 2)
 
         dut.ar_ready.value = int(rng.random() < self.ar_ready_rate)
         self.drive_r()

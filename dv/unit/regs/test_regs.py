@@ -808,7 +808,7 @@ async def test_qp_commands(dut):
         assert await apb.read(0x0044) == 1
         await wait_idle(apb)
         expected = image
-        for name in ("msg_ofs", "sge_idx", "sge_ofs"):
+        for name in ("msg_ofs", "sge_idx", "sge_ofs", "replay", "horizon"):
             expected = with_field(expected, name, 0)
         expected = with_field(expected, "ip_csum_part", csum_part(image))
         state = field(image, "state")

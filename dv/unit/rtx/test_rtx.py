@@ -37,15 +37,15 @@ WQE_SEND = 0
 WQE_WRITE = 1
 WQE_READ = 2
 
-RTX_CFG = [("qpn", 10), ("cqn", 5), ("pmtu", 3), ("timeout", 5), ("retry_cnt", 3),
-           ("rnr_retry", 3), ("psn", 24), ("state", 3)]
+RTX_CFG = [("modify", 1), ("qpn", 10), ("cqn", 5), ("pmtu", 3), ("timeout", 5), ("retry_cnt", 3),
+           ("rnr_retry", 3), ("max_rd", 5), ("psn", 24), ("state", 3)]
 ISSUE = [("kind", 2), ("qpn", 10), ("wqe_idx", 16), ("slots", 3), ("wqe_op", 2),
          ("first_psn", 24), ("last_psn", 24), ("done", 1)]
 ACK = [("is_rd_rsp", 1), ("qpn", 10), ("psn", 24), ("syndrome", 8), ("bth_opcode", 8)]
 RD_ERR = [("qpn", 10), ("wqe_idx", 16)]
 CMPL = [("qpn", 10), ("cqn", 5), ("wqe_idx", 16), ("opcode", 8), ("status", 8), ("syndrome", 8)]
 HOLD = [("qpn", 10), ("set", 1)]
-FLUSH = [("qpn", 10), ("idx", 16)]
+FLUSH = [("qpn", 10), ("idx", 16), ("mode", 2)]
 QPC_REQ = [("op", 2), ("qpn", 10), ("wdata", 512)]
 QPC_RSP = [("qpn", 10), ("rdata", 512)]
 STAT_EV = [("nak_seq", 1), ("nak_rnr", 1), ("nak_remote_access", 1), ("nak_invalid_req", 1),
