@@ -20,7 +20,7 @@ SLANG        ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(LINT_DIR)/verilator $(WAIVERS)
 SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
 
-.PHONY: all mutants model lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
+.PHONY: all coverage mutants model lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
 
 all: lint elab test
 
@@ -88,6 +88,11 @@ synth:
 
 test:
 	$(PYTHON) dv/run.py all
+
+# every test again with line and branch coverage, then the merged figures
+coverage:
+	$(PYTHON) dv/run.py all --coverage
+	$(PYTHON) dv/coverage.py --files
 
 # =============================================================================
 # Mutants and protocol models

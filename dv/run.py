@@ -505,6 +505,11 @@ def main():
             parser.error("'all' takes no names")
         targets = [top_target([])] + [unit_target(name) for name in all_units()]
 
+    # coverage builds differ from the plain ones, so they keep their own folders
+    if arguments.coverage:
+        for target in targets:
+            target.build_dir = BUILD / "coverage" / target.build_dir.name
+
     options = {
         "jobs": max(1, arguments.jobs),
         "seed": arguments.seed,
