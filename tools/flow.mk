@@ -147,3 +147,17 @@ VENDOR_TOOLS := gatesyn laypnr poppy eqcheck
 
 tool-versions:
 	@for tool in $(VENDOR_TOOLS); do $$tool --version | head -1; done
+
+# =============================================================================
+# Simulation of the formal properties
+# =============================================================================
+
+SIM ?= poppy
+
+# $(call formal_sim,TOP,SEED,SOURCES) runs the concurrent form of the formal
+# properties under random stimulus. A failed assertion or $$error exits 1.
+define formal_sim
+	@echo "== formal: $(1) in the simulator, seed $(2)"
+	@cd $(FORMAL_DIR) && $(SIM) sim $(addprefix $(CURDIR)/,$(3)) --top $(1) --seed $(2) \
+	    > $(1).sim.log 2>&1; status=$$?; tail -3 $(1).sim.log; exit $$status
+endef
