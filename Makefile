@@ -20,7 +20,7 @@ SLANG        ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(LINT_DIR)/verilator $(WAIVERS)
 SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
 
-.PHONY: all coverage mutants model lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
+.PHONY: all coverage formal mutants model lint lint-files lint-verilator lint-slang elab elab-generic elab-asap7 test tool-versions clean
 
 all: lint elab test
 
@@ -93,6 +93,27 @@ test:
 coverage:
 	$(PYTHON) dv/run.py all --coverage
 	$(PYTHON) dv/coverage.py --files
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+FORMAL_DIR    := $(BUILD_DIR)/formal
+FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
+FORMAL_SIM    := rtl/lyr_fifo.sv rtl/lyr_skid.sv dv/formal/lyr_fifo_order.sv dv/formal/tb_formal.sv
+
+# every proof task must end in PASS; the same properties then run as concurrent
+# assertions in the simulator
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	    name=$$(basename $$proof .sby); \
+	    sby -f --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 || status=1; \
+	    grep -h "DONE" $(FORMAL_DIR)/$$name.log || { echo "formal: $$name did not run"; status=1; }; \
+	done; \
+	exit $$status
+	$(call formal_sim,tb_formal,1,$(FORMAL_SIM))
 
 # =============================================================================
 # Mutants and protocol models
