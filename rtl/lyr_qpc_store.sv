@@ -58,6 +58,7 @@ module lyr_qpc_store
 
   stage1_t                s1;
   logic    [   QPC_W-1:0] s1_wdata;
+  logic    [ ENTRIES-1:0] s1_match;
   stage2_t                s2;
 
   logic    [ ENTRIES-1:0] entry_valid;
@@ -158,7 +159,7 @@ module lyr_qpc_store
   end
 
   // ===========================================================================
-  // Stage 1: checkout buffer lookup and RAM access
+  // Stage 1: checkout buffer and RAM access
   // ===========================================================================
 
   logic [ ENTRIES-1:0] hit_vec;
@@ -172,12 +173,15 @@ module lyr_qpc_store
   logic                is_checkin;
   logic [STATIC_W-1:0] hit_static;
 
+  assign hit_vec = s1_match;
+
   always_comb begin
-    hit_idx   = '0;
-    alloc_idx = '0;
+    hit_idx    = '0;
+    alloc_idx  = '0;
+    hit_static = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      hit_vec[e] = entry_valid[e] && entry_qpn[e] == s1.qpn;
       if (hit_vec[e]) hit_idx = ENTRY_W'(e);
+      hit_static |= entry_word[e][STATIC_W-1:0] & {STATIC_W{hit_vec[e]}};
     end
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (entry_free[e]) alloc_idx = ENTRY_W'(e);
@@ -195,13 +199,51 @@ module lyr_qpc_store
   assign is_write    = s1.op == QPC_WRITE;
   assign is_checkout = s1.op == QPC_CHECKOUT;
   assign is_checkin  = s1.op == QPC_CHECKIN;
-  assign hit_static  = entry_word[hit_idx][STATIC_W-1:0];
 
-  // a check-in that misses has no word to merge into, so it is dropped
+  // Early lookup
+  //
+  // Each client's QP is searched for a cycle ahead, against the entries as they
+  // were before this cycle's stage 1 update. An entry that stage 1 frees is
+  // masked out, and one that it allocates matches when the two QPs are equal.
+  // A stall allocates and frees nothing, so a stalled request keeps its vector.
+
+  logic [ENTRIES-1:0] req_match  [CLIENTS];
+  logic [CLIENTS-1:0] req_same;
+  logic [ENTRIES-1:0] alloc_take;
+  logic [ENTRIES-1:0] free_take;
+  logic [ENTRIES-1:0] match_next;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        req_match[c][e] = entry_valid[e] && entry_qpn[e] == req[c].qpn;
+      end
+      req_same[c] = req[c].qpn == s1.qpn;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      alloc_take[e] = serve && is_checkout && !hit && alloc_idx == ENTRY_W'(e);
+      free_take[e]  = serve && is_checkin && hit_vec[e];
+    end
+    match_next = (req_match[grant_idx] & ~free_take) | (alloc_take & {ENTRIES{req_same[grant_idx]}});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_match <= '0;
+    end else if (advance) begin
+      s1_match <= match_next;
+    end
+  end
+
+  // A check-in that misses has no word to merge into, so it is dropped. The
+  // write data does not wait for the stall decision.
   always_comb begin
     ram_ce    = 1'b0;
     ram_we    = 1'b0;
-    ram_wdata = s1_wdata;
+    ram_wdata = is_checkin ? {s1_wdata[QPC_W-1:STATIC_W], hit_static} : s1_wdata;
     if (serve) begin
       unique case (s1.op)
         QPC_READ, QPC_CHECKOUT: ram_ce = !hit;
@@ -210,9 +252,8 @@ module lyr_qpc_store
           ram_we = 1'b1;
         end
         QPC_CHECKIN: begin
-          ram_ce    = hit;
-          ram_we    = 1'b1;
-          ram_wdata = {s1_wdata[QPC_W-1:STATIC_W], hit_static};
+          ram_ce = hit;
+          ram_we = 1'b1;
         end
         default: ;
       endcase
@@ -328,6 +369,16 @@ module lyr_qpc_store
       else $error("lyr_qpc_store: two checkout entries for QP %0d", entry_qpn[i]);
     end
   end
+
+  logic [ENTRIES-1:0] search_vec;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) search_vec[e] = entry_valid[e] && entry_qpn[e] == s1.qpn;
+  end
+
+  a_early_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) s1.valid |-> s1_match == search_vec)
+  else $error("lyr_qpc_store: early lookup of QP %0d disagrees with the buffer", s1.qpn);
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_valid & req_ready))
