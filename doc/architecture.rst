@@ -176,3 +176,9 @@ The QP context RAM is single-ported and has no write mask. The checkout buffer h
 every checked-out QP (eight entries). A check-in merges the send state into that word and writes it without a
 second read, and any other client's access to a checked-out QP is served from the buffer. A packet costs one
 read and one write of the RAM.
+
+The buffer is searched for every client's QP in the arbitration stage, a cycle ahead of the RAM access, and
+the result is registered as a one-hot match vector. An entry that the RAM stage frees in that cycle is taken
+out of the vector, and an entry that it allocates is put in when its QP equals the granted one. A stalled
+request keeps its vector, because a stall neither allocates nor frees an entry. The check-in merge uses the
+vector directly, so the RAM write data no longer waits for the stall decision.
