@@ -46,7 +46,11 @@ module lyr_seg_decide
     // check-in that needs nothing from the walk
     output logic     ci_valid,
     output checkin_t ci,
-    input  logic     ci_ready
+    input  logic     ci_ready,
+
+    // Read limit gate
+    output logic             gate_valid,
+    output logic [QPN_W-1:0] gate_qpn
 );
 
   // ===========================================================================
@@ -71,6 +75,8 @@ module lyr_seg_decide
     logic                   first;
     logic                   psn_ackreq;
     logic [WIDX_W-1:0]      wqe_next;
+    logic [PSN_W-1:0]       gap;         // horizon minus PSN
+    logic [PSN_W-1:0]       gap_less;    // horizon minus PSN minus one
   } stage_a_t;
 
   typedef enum logic [2:0] {
@@ -97,20 +103,26 @@ module lyr_seg_decide
   logic        [LEN_W-1:0] len_m1_in;
   logic        [  LEN_W:0] addr_rsp;
   logic        [  LEN_W:0] addr_req;
+  logic        [PSN_W-1:0] gap_in;
+  logic        [PSN_W-1:0] gap_less_in;
 
   read_state_e             rd_state;
 
-  assign is_rsp_in  = tok.kind == TK_RESPONSE;
-  assign len_in     = is_rsp_in ? tok.cmd.length : info.length;
-  assign ofs_in     = is_rsp_in ? tok.rsp_ofs : ctx.send.msg_ofs;
-  assign base_hi_in = is_rsp_in ? tok.cmd.addr[63:32] : info.remote_addr[63:32];
-  assign pmtu_in    = pmtu_legal(ctx.pmtu);
-  assign len_m1_in  = LEN_W'(add_prefix(len_in, '1, 1'b0));
+  assign is_rsp_in   = tok.kind == TK_RESPONSE;
+  assign len_in      = is_rsp_in ? tok.cmd.length : info.length;
+  assign ofs_in      = is_rsp_in ? tok.rsp_ofs : ctx.send.msg_ofs;
+  assign base_hi_in  = is_rsp_in ? tok.cmd.addr[63:32] : info.remote_addr[63:32];
+  assign pmtu_in     = pmtu_legal(ctx.pmtu);
+  assign len_m1_in   = LEN_W'(add_prefix(len_in, '1, 1'b0));
 
   // The address sum is formed for both token kinds and picked after, because the kind select
   // reaches every bit of the operands and would otherwise sit in front of the carry chain.
-  assign addr_rsp   = add_prefix(tok.cmd.addr[31:0], tok.rsp_ofs, 1'b0);
-  assign addr_req   = add_prefix(info.remote_addr[31:0], ctx.send.msg_ofs, 1'b0);
+  assign addr_rsp    = add_prefix(tok.cmd.addr[31:0], tok.rsp_ofs, 1'b0);
+  assign addr_req    = add_prefix(info.remote_addr[31:0], ctx.send.msg_ofs, 1'b0);
+
+  // distance to the replay horizon
+  assign gap_in      = PSN_W'(add_prefix(LEN_W'(ctx.send.horizon), ~LEN_W'(ctx.send.psn), 1'b1));
+  assign gap_less_in = PSN_W'(add_prefix(LEN_W'(ctx.send.horizon), ~LEN_W'(ctx.send.psn), 1'b0));
 
   always_comb begin
     a_next            = '0;
@@ -131,6 +143,9 @@ module lyr_seg_decide
     a_next.first      = ofs_in == '0;
     a_next.psn_ackreq = (ctx.send.psn[ACKREQ_W-1:0] & ackreq_mask) == ackreq_mask;
     a_next.wqe_next   = info.wqe_idx + WIDX_W'(info.slots);
+
+    a_next.gap        = gap_in;
+    a_next.gap_less   = gap_less_in;
   end
 
   always_comb begin
@@ -212,10 +227,30 @@ module lyr_seg_decide
   end
 
   // ===========================================================================
+  // Replay
+  // ===========================================================================
+
+  // The horizon distances come from stage A registers, so only a zero test and a sign are
+  // left here. A Read takes its next distance from the credit sequence.
+  function automatic logic before_horizon(input logic [PSN_W-1:0] gap);
+    return (gap != '0) && !gap[PSN_W-1];
+  endfunction
+
+  logic             replaying;
+  logic             replay_next;
+  logic [PSN_W-1:0] rd_gap_next;
+  logic [PSN_W-1:0] gap_next;
+
+  assign replaying   = a.ctx.send.replay && before_horizon(a.gap);
+  assign gap_next    = is_read_pkt ? rd_gap_next : a.gap_less;
+  assign replay_next = a.ctx.send.replay && before_horizon(gap_next);
+
+  // ===========================================================================
   // Read request credits
   // ===========================================================================
 
   logic [PSN_W-1:0] rd_quot;
+  logic [      7:0] rd_capped;
   logic [      7:0] rd_want;
   logic [      8:0] rd_got;
   logic [     20:0] rd_limit;
@@ -226,8 +261,10 @@ module lyr_seg_decide
   logic [LEN_W-1:0] rd_chunk;
   logic [LEN_W-1:0] rd_ofs_next;
 
+  // A replayed request asks for one response, the one credited at grant.
   assign rd_quot       = PSN_W'(a.rem_m1 >> a.shift);
-  assign rd_want       = (rem == '0) ? 8'd0 : ((rd_quot[PSN_W-1:8] != '0) ? 8'hFF : rd_quot[7:0]);
+  assign rd_capped     = (rd_quot[PSN_W-1:8] != '0) ? 8'hFF : rd_quot[7:0];
+  assign rd_want       = ((rem == '0) || replaying) ? 8'd0 : rd_capped;
 
   assign rd_limit_next = 21'(({12'd0, rd_got} + 21'd1) << a.shift);
   assign rd_chunk      = rd_done ? rem : LEN_W'(rd_limit);
@@ -241,6 +278,7 @@ module lyr_seg_decide
       rd_done        <= 1'b0;
       rd_psn_next    <= '0;
       rd_last_psn    <= '0;
+      rd_gap_next    <= '0;
       cred_req_valid <= 1'b0;
       cred_req       <= '0;
     end else begin
@@ -267,6 +305,7 @@ module lyr_seg_decide
           rd_done     <= !less_prefix(LEN_W'(rd_limit_next), rem);
           rd_psn_next <= PSN_W'(add_prefix(LEN_W'(a.ctx.send.psn), LEN_W'(rd_got), 1'b1));
           rd_last_psn <= PSN_W'(add_prefix(LEN_W'(a.ctx.send.psn), LEN_W'(rd_got), 1'b0));
+          rd_gap_next <= PSN_W'(add_prefix(LEN_W'(a.gap_less), ~LEN_W'(rd_got), 1'b1));
           rd_state    <= RD_FINAL;
         end
         RD_FINAL: begin
@@ -330,6 +369,8 @@ module lyr_seg_decide
     sd.next.msg_ofs     = a.ofs_mtu;
     sd.next.sge_idx     = a.ctx.send.sge_idx;
     sd.next.sge_ofs     = a.ctx.send.sge_ofs;
+    sd.next.replay      = replay_next;
+    sd.next.horizon     = a.ctx.send.horizon;
 
     if (is_hold) begin
       sd.emit_iss = 1'b1;
@@ -372,13 +413,15 @@ module lyr_seg_decide
       sd.hdr.reth_len  = rd_chunk;
       wd.pay_len       = '0;
       sd.emit_iss      = 1'b1;
-      sd.iss.kind      = first ? ISS_MESSAGE : ISS_READ;
-      sd.iss.last_psn  = rd_last_psn;
-      sd.iss.done      = rd_done;
-      early_ci         = 1'b1;
-      sd.ended         = rd_done;
-      sd.next.psn      = rd_psn_next;
-      sd.next.msg_ofs  = rd_ofs_next;
+      if (first) sd.iss.kind = ISS_MESSAGE;
+      else if (replaying) sd.iss.kind = ISS_REPLAY;
+      else sd.iss.kind = ISS_READ;
+      sd.iss.last_psn = rd_last_psn;
+      sd.iss.done     = rd_done;
+      early_ci        = 1'b1;
+      sd.ended        = rd_done;
+      sd.next.psn     = rd_psn_next;
+      sd.next.msg_ofs = rd_ofs_next;
     end else begin
       wd.frees_entry = 1'b1;
       wd.wqe_idx     = a.info.wqe_idx;
@@ -410,10 +453,10 @@ module lyr_seg_decide
       sd.hdr.pay_len   = pay;
       sd.hdr.pad       = pad;
       wd.lane          = 5'(sd.hdr.has_reth ? HDR_LEN_RETH : HDR_LEN_BTH);
-      sd.emit_iss      = first;
-      sd.iss.kind      = ISS_MESSAGE;
-      sd.iss.last_psn  = last_psn_msg;
-      sd.iss.done      = 1'b1;
+      sd.emit_iss      = first || replaying;
+      sd.iss.kind      = first ? ISS_MESSAGE : ISS_REPLAY;
+      sd.iss.last_psn  = first ? last_psn_msg : psn;
+      sd.iss.done      = first || last;
       sd.checkin       = !last;
       early_ci         = last;
       sd.ended         = last;
@@ -434,7 +477,23 @@ module lyr_seg_decide
     ci.state = sd.next;
   end
 
-  assign busy = a_valid;
+  // ===========================================================================
+  // Read limit gate
+  // ===========================================================================
+
+  // The pulse leaves a cycle after the request, ahead of its check-in and its issue record,
+  // which both pass one more queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_valid <= 1'b0;
+      gate_qpn   <= '0;
+    end else begin
+      gate_valid <= a_leave && is_read_pkt;
+      if (a_leave && is_read_pkt) gate_qpn <= a.tok.qpn;
+    end
+  end
+
+  assign busy = a_valid || gate_valid;
 
   // ===========================================================================
   // Assertions
@@ -460,6 +519,17 @@ module lyr_seg_decide
   assert property (@(posedge clk) disable iff (!rst_n) a_valid && is_rsp |->
       a.tok.rsp_first == a.first)
   else $error("lyr_seg_decide: response packet offset out of step");
+  a_replay_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid && is_read_pkt && replaying
+      && (rd_state == RD_FINAL) |-> (rd_got == '0) && (rd_last_psn == a.ctx.send.psn))
+  else $error("lyr_seg_decide: replayed Read request asks for more than one response");
+  a_horizon_gaps :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid |->
+      (a.gap == a.ctx.send.horizon - a.ctx.send.psn) && (a.gap_less == a.gap - 1'b1))
+  else $error("lyr_seg_decide: horizon distance differs from the send state");
+  a_gate_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_valid |-> $past(a_leave & is_read_pkt))
+  else $error("lyr_seg_decide: Read gate without a Read request");
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) wd_valid |-> wd_ready && sd_ready
       && (!ci_valid || ci_ready))

@@ -261,7 +261,9 @@ module lyr_segmenter
       .sd_ready      (sd_in_ready),
       .ci_valid      (early_in_valid),
       .ci            (early_in),
-      .ci_ready      (early_in_ready)
+      .ci_ready      (early_in_ready),
+      .gate_valid    (read_gate_valid),
+      .gate_qpn      (read_gate_qpn)
   );
 
   logic [1:0] wd_count_unused;
@@ -427,13 +429,6 @@ module lyr_segmenter
       || early_valid || prep_busy || st_valid || walk_busy || retire_busy;
 
   // ===========================================================================
-  // Read limit gate
-  // ===========================================================================
-
-  assign read_gate_valid = 1'b0;
-  assign read_gate_qpn   = '0;
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -462,10 +457,33 @@ module lyr_segmenter
       iss
   ))
   else $error("lyr_segmenter: issue record withdrawn");
+  // Every Read request's gate pulse comes no later than the first cycle its issue record is
+  // offered. Pulses and records leave in the same order, so counting them is enough.
+  logic       iss_stalled;
+  logic       iss_fresh_read;
+  logic [4:0] gates_ahead;
+
+  assign iss_fresh_read = iss_valid && !iss_stalled && (iss.kind != ISS_HOLD_ACK)
+      && (iss.wqe_op == 2'(WQE_READ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_stalled <= 1'b0;
+      gates_ahead <= '0;
+    end else begin
+      iss_stalled <= iss_valid && !iss_ready;
+      gates_ahead <= gates_ahead + 5'(read_gate_valid) - 5'(iss_fresh_read);
+    end
+  end
+
+  a_gate_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_fresh_read |->
+      (gates_ahead != '0) || read_gate_valid)
+  else $error("lyr_segmenter: Read request record offered before its gate pulse");
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !active |->
       !qpc_co_valid && !head_req_valid && !dma_cmd_valid && !inl_valid && !hdr_valid
-      && !iss_valid && !qpc_ci_valid && !release_valid && !checkin_valid)
+      && !iss_valid && !qpc_ci_valid && !release_valid && !checkin_valid && !read_gate_valid)
   else $error("lyr_segmenter: output pending while the unit reports idle");
 `endif
 

@@ -97,6 +97,10 @@ class Bench:
         self.issue_log = []
         self.grant_cycles = []
         self.note_cycles = []
+        self.gate_log = []
+        self.gate_cycles = []
+        self.iss_offer_cycles = []
+        self.iss_waiting = False
 
         self.offer = None
         self.rr = 0
@@ -239,6 +243,8 @@ class Bench:
         f["inl"] = get(dut.inl) if both("inl_valid", "inl_ready") else None
         f["hdr"] = get(dut.hdr) if both("hdr_valid", "hdr_ready") else None
         f["iss"] = get(dut.iss) if both("iss_valid", "iss_ready") else None
+        f["iss_offer"] = get(dut.iss_valid)
+        f["gate"] = get(dut.read_gate_qpn) if get(dut.read_gate_valid) else None
         f["rsp_free"] = get(dut.rsp_free)
         f["active"] = get(dut.active)
         self.fired = f
@@ -285,7 +291,7 @@ class Bench:
             if qpn not in self.checked_out:
                 self.error(f"QP {qpn} checked in without a checkout")
             self.checked_out.discard(qpn)
-            send = req["wdata"] >> (512 - 108)
+            send = req["wdata"] >> (512 - SEND_STATE.width)
             word = QPC.unpack(self.ctx_words[qpn])
             word["send"] = send
             self.ctx_words[qpn] = QPC.pack(**word)
@@ -335,8 +341,16 @@ class Bench:
             self.inline_log.append(INLINE_BEAT.unpack(f["inl"]))
         if f["hdr"] is not None:
             self.hdr_log.append(HDR_DESC.unpack(f["hdr"]))
+        # an issue record counts as offered from the first cycle it is valid
+        if f["iss_offer"] and not self.iss_waiting:
+            self.iss_offer_cycles.append(self.cycle)
+            self.iss_waiting = True
         if f["iss"] is not None:
             self.issue_log.append(ISSUE_REC.unpack(f["iss"]))
+            self.iss_waiting = False
+        if f["gate"] is not None:
+            self.gate_log.append(f["gate"])
+            self.gate_cycles.append(self.cycle)
 
         for entry in [item for item in self.clear_at if item[0] <= self.cycle]:
             self.clear_at.remove(entry)

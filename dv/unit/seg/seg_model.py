@@ -34,7 +34,7 @@ OP = {
 }
 REQUEST_OPCODES = {OP[name] for name in OP if not name.startswith(("READ_RSP", "ACK"))}
 
-ISS_MESSAGE, ISS_READ, ISS_HOLD_ACK = 0, 1, 2
+ISS_MESSAGE, ISS_READ, ISS_HOLD_ACK, ISS_REPLAY = 0, 1, 2, 3
 
 HDR_LEN_BTH, HDR_LEN_AETH, HDR_LEN_RETH = 54, 58, 70
 
@@ -65,11 +65,21 @@ class Struct:
         return {name: (word >> pos) & ((1 << width) - 1) for name, (pos, width) in self.layout.items()}
 
 
-SEND_STATE = Struct([("psn", 24), ("wqe_idx", 16), ("msg_ofs", 32), ("sge_idx", 4), ("sge_ofs", 32)])
+SEND_STATE = Struct(
+    [
+        ("psn", 24),
+        ("wqe_idx", 16),
+        ("msg_ofs", 32),
+        ("sge_idx", 4),
+        ("sge_ofs", 32),
+        ("replay", 1),
+        ("horizon", 24),
+    ]
+)
 QPC = Struct(
     [
-        ("send", 108),
-        ("rsvd", 121),
+        ("send", SEND_STATE.width),
+        ("rsvd", 96),
         ("ip_csum_part", 16),
         ("max_rd", 5),
         ("rnr_retry", 3),
@@ -237,11 +247,19 @@ class QpContext:
     msg_ofs: int = 0
     sge_idx: int = 0
     sge_ofs: int = 0
+    replay: int = 0
+    horizon: int = 0
     static: dict = field(default_factory=dict)
 
     def send_word(self):
         return SEND_STATE.pack(
-            psn=self.psn, wqe_idx=self.wqe_idx, msg_ofs=self.msg_ofs, sge_idx=self.sge_idx, sge_ofs=self.sge_ofs
+            psn=self.psn,
+            wqe_idx=self.wqe_idx,
+            msg_ofs=self.msg_ofs,
+            sge_idx=self.sge_idx,
+            sge_ofs=self.sge_ofs,
+            replay=self.replay,
+            horizon=self.horizon,
         )
 
     def word(self):
@@ -263,6 +281,11 @@ def mtu_of(pmtu):
 
 def ceil_div(value, divisor):
     return -(-value // divisor)
+
+
+def before_horizon(psn, horizon):
+    """A PSN is before the horizon when it lies up to 2^23 - 1 behind it, modulo 2^24."""
+    return 1 <= (horizon - psn) % PSN_MOD <= (PSN_MOD >> 1) - 1
 
 
 def cut_reads(addr, length):
@@ -334,6 +357,8 @@ class SegmenterModel:
         self.issue = []
         self.checkin = []
         self.notes = []
+        self.read_requests = []
+        self.note_reads = []
         self.credit_wants = []
 
     def interval_ackreq(self, psn):
@@ -376,11 +401,13 @@ class SegmenterModel:
         psn = ctx.psn
         rem = max(0, length - ctx.msg_ofs)
         first = ctx.msg_ofs == 0
+        replaying = bool(ctx.replay) and before_horizon(psn, ctx.horizon)
         issue_base = {"qpn": qpn, "wqe_idx": wqe.wqe_idx, "slots": slots, "wqe_op": op, "first_psn": psn}
 
         if op == WQE_READ:
             n_full = max(1, ceil_div(rem, mtu))
-            want = min(n_full - 1, 255)
+            # a replayed request asks for one response only
+            want = 0 if replaying else min(n_full - 1, 255)
             got = 0
             if want > 0:
                 asked, got = credits.pop(0)
@@ -401,12 +428,13 @@ class SegmenterModel:
                     reth_len=chunk,
                 )
             )
-            kind_rec = ISS_MESSAGE if first else ISS_READ
+            kind_rec = ISS_MESSAGE if first else (ISS_REPLAY if replaying else ISS_READ)
             self.issue.append(
                 dict(issue_base, kind=kind_rec, last_psn=(psn + count - 1) % PSN_MOD, done=int(done))
             )
             ctx.psn = (psn + count) % PSN_MOD
             ended = done
+            self.read_requests.append(qpn)
             if not done:
                 ctx.msg_ofs += chunk
         else:
@@ -464,18 +492,23 @@ class SegmenterModel:
             if first:
                 count = max(1, ceil_div(length, mtu))
                 self.issue.append(dict(issue_base, kind=ISS_MESSAGE, last_psn=(psn + count - 1) % PSN_MOD, done=1))
+            elif replaying:
+                self.issue.append(dict(issue_base, kind=ISS_REPLAY, last_psn=psn, done=int(last)))
             ctx.psn = (psn + 1) % PSN_MOD
             ended = last
             if not last:
                 ctx.msg_ofs += mtu
                 ctx.sge_idx, ctx.sge_ofs = index, offset
 
+        if ctx.replay and not before_horizon(ctx.psn, ctx.horizon):
+            ctx.replay = 0
         if ended:
             ctx.wqe_idx = (ctx.wqe_idx + slots) % WIDX_MOD
             ctx.msg_ofs = ctx.sge_idx = ctx.sge_ofs = 0
             self.wqes[qpn].pop(0)
         self.checkin.append({"qpn": qpn, **SEND_STATE.unpack(ctx.send_word())})
         self.notes.append(("release" if ended else "checkin", qpn))
+        self.note_reads.append(op == WQE_READ)
 
     def build(self, cmd):
         ctx = self.ctx[cmd["qpn"]]

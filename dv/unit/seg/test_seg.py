@@ -13,6 +13,9 @@ from seg_model import (
     FLAG_SOLICITED,
     GNT_HOLD_ACK,
     INLINE_MAX,
+    ISS_HOLD_ACK,
+    ISS_MESSAGE,
+    ISS_REPLAY,
     OP,
     PSN_MOD,
     REQUEST_OPCODES,
@@ -23,6 +26,7 @@ from seg_model import (
     SegmenterModel,
     Sge,
     Wqe,
+    before_horizon,
     ceil_div,
     hdr_view,
     issue_view,
@@ -251,9 +255,38 @@ def check(dut, bench, contexts, wqes, builds):
             if not cmd["is_inline"] and not (0 < cmd["len"] <= 512 and cmd["addr"] % 512 + cmd["len"] <= 512):
                 log.error("read of %d bytes at %#x crosses a 512-byte boundary", cmd["len"], cmd["addr"])
                 ok = False
+    ok &= check_read_gate(log, bench, model)
+
     packets = len(bench.hdr_log)
     log.info("%d cycles, %d grants, %d packets, %d reads", bench.cycle, len(bench.grant_log), packets, len(bench.dma_log))
     assert ok, "segmenter outputs differ from the model"
+
+
+def check_read_gate(log, bench, model):
+    """One gate pulse per Read request, before its busy clear and by its issue record's first offer."""
+    ok = compare(log, "Read gate", bench.gate_log, model.read_requests, lambda qpn: {"qpn": qpn})
+    read_offers = [cycle for cycle, rec in zip(bench.iss_offer_cycles, bench.issue_log)
+                   if rec["kind"] != ISS_HOLD_ACK and rec["wqe_op"] == WQE_READ]
+    for number, (gate, offer) in enumerate(zip(bench.gate_cycles, read_offers)):
+        if gate > offer:
+            log.error("Read gate %d at cycle %d, after its issue record at cycle %d", number, gate, offer)
+            ok = False
+    gates = {}
+    for qpn, cycle in zip(bench.gate_log, bench.gate_cycles):
+        gates.setdefault(qpn, []).append(cycle)
+    notes = {}
+    for (_, qpn), cycle in zip(bench.note_log, bench.note_cycles):
+        notes.setdefault(qpn, []).append(cycle)
+    flags = {}
+    for (_, qpn), is_read in zip(model.notes, model.note_reads):
+        flags.setdefault(qpn, []).append(is_read)
+    for qpn, cycles in notes.items():
+        read_notes = [cycle for cycle, is_read in zip(cycles, flags.get(qpn, [])) if is_read]
+        for gate, note in zip(gates.get(qpn, []), read_notes):
+            if gate >= note:
+                log.error("QP %d: Read gate at cycle %d, not before its busy clear at cycle %d", qpn, gate, note)
+                ok = False
+    return ok
 
 
 async def run_case(dut, seed, knobs, contexts, wqes, builds=(), holds=(), limit=200000):
@@ -571,7 +604,8 @@ async def test_reset_mid_traffic(dut):
         await ReadOnly()
         assert not get(dut.grant_ready) and not get(dut.build_ready) and not get(dut.wqe_ready)
         for name in ("qpc_co_valid", "head_req_valid", "dma_cmd_valid", "inl_valid", "hdr_valid", "iss_valid",
-                     "qpc_ci_valid", "release_valid", "checkin_valid", "cred_req_valid", "active"):
+                     "qpc_ci_valid", "release_valid", "checkin_valid", "cred_req_valid", "read_gate_valid",
+                     "active"):
             assert not get(getattr(dut, name)), f"{name} high in reset"
         assert get(dut.rsp_free) == 64
 
@@ -643,3 +677,191 @@ async def test_inline_latency(dut):
     dut._log.info("grant to DMA command %d, inline beat %d, header %d cycles", seen["dma"], seen["inl"], seen["hdr"])
     assert max(seen.values()) <= 16, "inline Send takes too long through the segmenter"
     check(dut, bench, contexts, wqes, [])
+
+
+# -----------------------------------------------------------------------------
+# Replay and Read limit gate
+# -----------------------------------------------------------------------------
+
+
+def start_replay(contexts, qpn, ahead):
+    """Send state as a rewind leaves it, with the horizon the given PSNs ahead."""
+    contexts[qpn].replay = 1
+    contexts[qpn].horizon = (contexts[qpn].psn + ahead) % PSN_MOD
+
+
+def resume_inside(rng, contexts, qpn, wqe):
+    """Start the QP inside its first message, at a packet boundary."""
+    mtu = mtu_of(contexts[qpn].pmtu)
+    packets = max(1, ceil_div(wqe.length, mtu))
+    resume = rng.randint(1, packets - 1) if packets > 1 else 0
+    contexts[qpn].msg_ofs = resume * mtu
+    contexts[qpn].sge_ofs = resume * mtu if wqe.opcode != WQE_READ else 0
+    return resume
+
+
+def replay_records(bench):
+    return [rec for rec in bench.issue_log if rec["kind"] == ISS_REPLAY]
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_replay_send_write(dut):
+    """Sends and Writes before the horizon get a record each, messages run across it, and the flag clears."""
+    start_clock(dut)
+    rng = random.Random(161)
+    qpns = list(range(500, 510))
+    contexts = make_contexts(rng, qpns, lambda qpn: 1 + qpn % 3)
+    wqes = {}
+    for qpn in qpns:
+        mtu = mtu_of(contexts[qpn].pmtu)
+        first = sgl_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(3 * mtu, 7 * mtu), max_sges=6,
+                        zero_rate=0.2)
+        items = [first]
+        for _ in range(4):
+            pick = rng.random()
+            if pick < 0.5:
+                items.append(sgl_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(0, 4 * mtu)))
+            elif pick < 0.8:
+                items.append(inline_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(0, INLINE_MAX)))
+            else:
+                items.append(sgl_wqe(rng, WQE_SEND, 0))
+        wqes[qpn] = items
+        if qpn % 2:
+            resume = resume_inside(rng, contexts, qpn, first)
+            contexts[qpn].psn = (contexts[qpn].psn + resume) % PSN_MOD
+        start_replay(contexts, qpn, rng.randint(1, 8))
+    # horizon at the PSN itself, and a horizon ahead with no replay running
+    contexts[508].horizon = contexts[508].psn
+    contexts[509].replay = 0
+    knobs = Knobs(iss_ready=0.6, dma_ready=0.8, ci_ready=0.7, hdr_ready=0.8)
+    bench = await run_case(dut, 162, knobs, contexts, wqes)
+
+    replays = replay_records(bench)
+    dut._log.info("%d replay records, %d packets", len(replays), len(bench.hdr_log))
+    assert replays, "no replay record"
+    assert all(rec["first_psn"] == rec["last_psn"] for rec in replays)
+    assert not any(rec["qpn"] in (508, 509) for rec in replays), "replay record outside a replay"
+    cleared = 0
+    for qpn in qpns:
+        states = [c for c in bench.checkin_log if c["qpn"] == qpn]
+        ahead = contexts[qpn].replay and before_horizon(states[-1]["psn"], contexts[qpn].horizon)
+        assert states[-1]["replay"] == int(ahead), f"QP {qpn} replay flag wrong at the end"
+        assert all(c["horizon"] == contexts[qpn].horizon for c in states), f"QP {qpn} horizon changed"
+        cleared += int(contexts[qpn].replay and not ahead)
+    assert cleared >= 6, "too few replays reached their horizon"
+    # a message that starts before the horizon and ends past it
+    assert any(rec["kind"] == ISS_MESSAGE and rec["qpn"] in qpns[:8]
+               and (contexts[rec["qpn"]].horizon - rec["last_psn"]) % PSN_MOD > PSN_MOD // 2
+               for rec in bench.issue_log), "no message across the horizon"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_replay_reads(dut):
+    """Read requests before the horizon ask for one response each, later ones for all credits."""
+    start_clock(dut)
+    rng = random.Random(171)
+    qpns = [600, 601, 602, 603, 604, 605]
+    contexts = make_contexts(rng, qpns, lambda qpn: 1 + qpn % 5)
+    wqes = {}
+    for qpn in qpns:
+        mtu = mtu_of(contexts[qpn].pmtu)
+        first = read_wqe(rng, rng.randint(6 * mtu, 20 * mtu))
+        wqes[qpn] = [first, read_wqe(rng, rng.randint(1, 5 * mtu)), sgl_wqe(rng, WQE_WRITE, 2 * mtu + 3),
+                     read_wqe(rng, rng.randint(3 * mtu, 9 * mtu)), read_wqe(rng, 0)]
+        # rewound into the response range of the first Read
+        resume = resume_inside(rng, contexts, qpn, first)
+        contexts[qpn].psn = (contexts[qpn].psn + resume) % PSN_MOD
+        start_replay(contexts, qpn, rng.randint(2, 16))
+    knobs = Knobs(credit_policy="all", credit_delay=(1, 4), iss_ready=0.7, ci_ready=0.7)
+    bench = await run_case(dut, 172, knobs, contexts, wqes)
+
+    requests = [h for h in bench.hdr_log if h["opcode"] == OP["READ_REQUEST"]]
+    replays = [rec for rec in replay_records(bench) if rec["wqe_op"] == WQE_READ]
+    dut._log.info("%d Read requests, %d replayed, %d credit requests", len(requests), len(replays),
+                  len(bench.credit_log))
+    assert replays and all(rec["first_psn"] == rec["last_psn"] for rec in replays)
+    for h in requests:
+        ctx = contexts[h["qpn"]]
+        if 1 <= (ctx.horizon - h["psn"]) % PSN_MOD < PSN_MOD // 2:
+            assert h["reth_len"] <= mtu_of(ctx.pmtu), f"replayed request of {h['reth_len']} bytes"
+    assert any(got > 1 for _, got in bench.credit_log), "no Read past the horizon took several responses"
+    assert len(bench.gate_log) == len(requests)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_replay_psn_wrap(dut):
+    """A replay across PSN 2^24, and horizons at the edges of the 2^23 window."""
+    start_clock(dut)
+    rng = random.Random(181)
+    qpns = [700, 701, 702, 703, 704]
+    contexts = make_contexts(rng, qpns, lambda qpn: 1,
+                             psn_of=lambda qpn: (PSN_MOD - 2 - 3 * (qpn - 700)) % PSN_MOD)
+    wqes = {
+        700: [sgl_wqe(rng, WQE_SEND, 9 * 256 + 1), read_wqe(rng, 4 * 256), sgl_wqe(rng, WQE_WRITE, 3 * 256)],
+        701: [read_wqe(rng, 12 * 256), sgl_wqe(rng, WQE_WRITE, 5 * 256)],
+        702: [sgl_wqe(rng, WQE_WRITE, 6 * 256), read_wqe(rng, 7 * 256)],
+        703: [sgl_wqe(rng, WQE_SEND, 4 * 256), read_wqe(rng, 3 * 256 + 9)],
+        704: [sgl_wqe(rng, WQE_SEND, 4 * 256), read_wqe(rng, 3 * 256 + 9)],
+    }
+    start_replay(contexts, 700, 6)
+    start_replay(contexts, 701, 9)
+    start_replay(contexts, 702, 2)
+    # furthest horizon still ahead, and the nearest one already behind
+    start_replay(contexts, 703, (PSN_MOD >> 1) - 1)
+    start_replay(contexts, 704, (PSN_MOD >> 1) + 1)
+    knobs = Knobs(credit_policy="all")
+    bench = await run_case(dut, 182, knobs, contexts, wqes)
+
+    replays = replay_records(bench)
+    wrapped = [rec for rec in bench.issue_log if rec["qpn"] in (700, 701, 702) and rec["first_psn"] < 8]
+    assert wrapped, "no record after the PSN wrap"
+    assert any(rec["first_psn"] > PSN_MOD - 8 for rec in replays)
+    assert any(rec["qpn"] == 703 for rec in replays), "horizon 2^23 - 1 ahead not replayed"
+    assert not any(rec["qpn"] == 704 for rec in replays), "horizon 2^23 + 1 ahead replayed"
+    for qpn in (700, 701, 702, 704):
+        assert [c for c in bench.checkin_log if c["qpn"] == qpn][-1]["replay"] == 0
+    assert [c for c in bench.checkin_log if c["qpn"] == 703][-1]["replay"] == 1
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_read_gate_order(dut):
+    """Read gate pulses for Read requests only, ahead of the busy clear and the issue record."""
+    start_clock(dut)
+    rng = random.Random(191)
+    qpns = rng.sample(range(1024), 16)
+    contexts = make_contexts(rng, qpns, lambda qpn: rng.randint(1, 5))
+    wqes = {}
+    for qpn in qpns:
+        mtu = mtu_of(contexts[qpn].pmtu)
+        items = []
+        for _ in range(rng.randint(4, 8)):
+            pick = rng.random()
+            if pick < 0.45:
+                items.append(read_wqe(rng, rng.randint(0, 12 * mtu)))
+            elif pick < 0.75:
+                items.append(sgl_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(0, 3 * mtu)))
+            else:
+                items.append(inline_wqe(rng, rng.choice((WQE_SEND, WQE_WRITE)), rng.randint(0, 128)))
+        wqes[qpn] = items
+        if rng.random() < 0.4:
+            start_replay(contexts, qpn, rng.randint(1, 10))
+    builds = build_cmds(rng, qpns, 30, 4000)
+    holds = [rng.choice(qpns) for _ in range(10)]
+    knobs = Knobs(
+        grant_gap=0.2,
+        qpc_latency=(1, 7),
+        ci_ready=0.5,
+        release_ready=0.5,
+        release_delay=(1, 4),
+        credit_policy="random",
+        credit_delay=(1, 6),
+        iss_ready=0.3,
+        hdr_ready=0.7,
+        dma_ready=0.7,
+        hold_rate=0.1,
+    )
+    bench = await run_case(dut, 192, knobs, contexts, wqes, builds=builds, holds=holds)
+    requests = sum(1 for h in bench.hdr_log if h["opcode"] == OP["READ_REQUEST"])
+    dut._log.info("%d Read gate pulses for %d Read requests in %d packets", len(bench.gate_log), requests,
+                  len(bench.hdr_log))
+    assert requests and len(bench.gate_log) == requests
