@@ -9,6 +9,7 @@ from tb import layouts as L
 from tb.env import Env
 from tb.layouts import Record
 from tb.model import psn_add
+from tb.system import forget_qp, remote_error, settle_and_flush, wait_requests
 
 IDLE_TARGET = 16
 QUIET = 300
@@ -169,6 +170,61 @@ async def nak_rewind(env):
         env.checker.fault("the NAKed packet was never sent")
 
 
+async def access_flush(env):
+    """A remote access error NAK inside a Write flushes the rest of the QP."""
+    await remote_error(env, 1, L.SYN_NAK_ACCESS)
+    await env.wait_done(budget=60000)
+
+
+async def modify_to_error(env):
+    """MODIFY to ERROR with WQEs sent and not acknowledged and WQEs not yet sent."""
+    env.peer.hold()
+    opcodes = {}
+    for index in range(6):
+        wqe = env.send_wqe(env.rng.randrange(0, 1500), pieces=2)
+        opcodes[await env.post(2, wqe)] = wqe.opcode
+    await wait_requests(env, 2, env.model.qps[2].sent_packets + 3)
+    await env.qp_command(2, L.QP_CMD_MODIFY, L.QPS_ERROR)
+    await settle_and_flush(env, 2, opcodes)
+    env.peer.release()
+    await env.wait_done(budget=60000)
+
+
+async def qp_reset(env):
+    """MODIFY to RESET with work outstanding, then a context WRITE and traffic on the QP."""
+    env.peer.hold()
+    for index in range(6):
+        await env.post(1, env.write_wqe(env.rng.randrange(0, 1500), pieces=2))
+    await wait_requests(env, 1, env.model.qps[1].sent_packets + 3)
+    await env.qp_command(1, L.QP_CMD_MODIFY, L.QPS_RESET)
+    await ClockCycles(env.dut.clk, 300)
+    forget_qp(env, 1)
+    env.peer.release()
+    await env.wait_done(budget=60000)
+
+
+async def traffic_after_reset(env):
+    await env.add_qp(1, pmtu=2)
+    for index in range(4):
+        await env.post(1, env.send_wqe(env.rng.randrange(0, 1500), pieces=2))
+    await env.wait_done(budget=60000)
+
+
+async def disabled_with_work(env):
+    """CTRL.ENABLE low while both QPs have WQEs fetched and waiting."""
+    await env.write(L.REG_CTRL, 0)
+    for index in range(8):
+        await env.post(1 + index % 2, env.send_wqe(env.rng.randrange(0, 1500), pieces=2), ring=False)
+    await env.doorbell(1)
+    await env.doorbell(2)
+    await ClockCycles(env.dut.clk, 400)
+
+
+async def enabled_again(env):
+    await env.write(L.REG_CTRL, 1)
+    await env.wait_done(budget=60000)
+
+
 async def register_read(env):
     await env.read(L.REG_ID)
 
@@ -229,3 +285,48 @@ async def test_idle_after_nak(dut):
         ("NAK record", nak_record),
     )
     await run_phases(dut, 1102, phases, "idle_after_nak")
+
+
+@cocotb.test()
+async def test_idle_each_kind(dut):
+    """Requests, Read requests, response builds and a sequence error NAK rewind, each measured."""
+    phases = (
+        ("requests", requests),
+        ("Read requests", read_requests),
+        ("Read response builds", read_response_builds),
+        ("ACK builds", ack_builds),
+        ("NAK rewind", nak_rewind),
+    )
+    await run_phases(dut, 1103, phases, "idle_each_kind")
+
+
+@cocotb.test()
+async def test_idle_after_error(dut):
+    """Error flushes: a remote access NAK and a MODIFY to ERROR, each with work outstanding."""
+    phases = (
+        ("requests", requests),
+        ("remote access flush", access_flush),
+        ("MODIFY to ERROR", modify_to_error),
+    )
+    await run_phases(dut, 1104, phases, "idle_after_error")
+
+
+@cocotb.test()
+async def test_idle_after_qp_reset(dut):
+    """MODIFY to RESET with work outstanding, then the QP written again and used."""
+    phases = (
+        ("requests", requests),
+        ("QP reset", qp_reset),
+        ("traffic after QP reset", traffic_after_reset),
+    )
+    await run_phases(dut, 1105, phases, "idle_after_qp_reset")
+
+
+@cocotb.test()
+async def test_idle_disabled(dut):
+    """A disabled block is idle although its QPs have work."""
+    phases = (
+        ("CTRL.ENABLE low with work", disabled_with_work),
+        ("enabled again", enabled_again),
+    )
+    await run_phases(dut, 1106, phases, "idle_disabled")
