@@ -7,9 +7,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from tb import layouts as L
-from tb.env import CLOCK_PS, Env
-from tb.layouts import Record
+from tb.env import CLOCK_PS, Env, QpState
+from tb.layouts import QpConfig, Record
 from tb.mac import to_int
+from tb.model import RequesterModel
+from tb.system import apb_pin_access, doorbell_word, forget_qp
 
 ACCEPT_SIGNALS = ("s_apb_pready", "s_axis_rec_tready", "m_axi_rready", "m_axi_bready")
 OFFER_SIGNALS = ("m_axis_tx_tvalid", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid")
@@ -158,3 +160,193 @@ async def test_reset_repeated(dut):
         await env.post(1 + index % 2, env.send_wqe(env.rng.randrange(0, 1000)))
     await env.wait_done(budget=100000)
     await env.finish("reset_repeated")
+
+
+# -----------------------------------------------------------------------------
+# Accesses in the first cycle after each reset
+# -----------------------------------------------------------------------------
+
+
+def forget_everything(env):
+    """The testbench side of a block reset: every QP, CQ and command is gone."""
+    env.model = RequesterModel(env.glb)
+    env.qps.clear()
+    env.cqs.clear()
+    env.dest_map.clear()
+    env.peer.qps.clear()
+    env.responder.commands.clear()
+    env.responder.outstanding = 0
+    env.responder.credit = 0
+    env.responder.qp_configs.clear()
+    env.baseline = None
+    env.frames_at_reset = len(env.captured)
+    env.completions_at_reset = env.completions
+
+
+async def start_traffic(env, qpns):
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=2, ring_log_size=6)
+    for index in range(24):
+        await env.post(qpns[index % len(qpns)], env.write_wqe(env.rng.randrange(1, 3000), pieces=3))
+    source = env.buffer(12000)
+    await env.responder.build_read(qpns[0], 77, 3, source.addr, 12000, source.lkey)
+    for _ in range(400):
+        if len(env.captured) - env.frames_at_reset >= 8:
+            return
+        await ClockCycles(env.dut.clk, 20)
+    env.checker.fault("traffic never started")
+
+
+@cocotb.test()
+async def test_block_reset_first_cycle(dut):
+    """rst_n in mid-traffic, with an APB read and a record offered in the first cycle after the
+    synchronized release: the record is accepted one cycle later and both take effect."""
+    env = Env(dut, seed=903)
+    await env.start()
+    await start_traffic(env, [1, 2, 3])
+
+    # reset with frames, reads and completions in flight
+    env._stop_processes()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    forget_everything(env)
+    dut.rst_n.value = 1
+    for edge in range(SYNC_STAGES):
+        await RisingEdge(dut.clk)
+        for fault in quiet_faults(dut, f"at edge {edge + 1} after a release under traffic"):
+            env.checker.fault(fault)
+
+    # the first cycle after the release: APB setup phase and an unknown record
+    dut.s_apb_paddr.value = L.REG_ID
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_axis_rec_tdata.value = int.from_bytes(Record(0x5A, qpn=1).encode(), "little")
+    dut.s_axis_rec_tvalid.value = 1
+    apb_edge = record_edge = None
+    value = None
+    for edge in range(SYNC_STAGES + 1, SYNC_STAGES + 12):
+        await RisingEdge(dut.clk)
+        if edge == SYNC_STAGES + 1:
+            for fault in quiet_faults(dut, "in the first cycle after a release under traffic"):
+                env.checker.fault(fault)
+            dut.s_apb_penable.value = 1
+            continue
+        if record_edge is None and to_int(dut.s_axis_rec_tready.value):
+            record_edge = edge
+            dut.s_axis_rec_tvalid.value = 0
+        if apb_edge is None and to_int(dut.s_apb_pready.value):
+            apb_edge = edge
+            value = to_int(dut.s_apb_prdata.value)
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+    env.log.info("after the release: record accepted at edge %s, APB read done at edge %s (setup at edge %d)",
+                 record_edge, apb_edge, SYNC_STAGES + 1)
+    if record_edge != SYNC_STAGES + 2:
+        env.checker.fault(f"record offered in the first cycle after the release accepted at edge {record_edge}, "
+                          f"expected {SYNC_STAGES + 2}")
+    if apb_edge is None or value != L.ID_VALUE:
+        env.checker.fault(f"APB read in the first cycle after the release: done at edge {apb_edge}, data {value}")
+
+    # the record was taken and dropped, and the block runs from scratch
+    env._start_processes()
+    await env.configure()
+    dropped = await env.read(L.REG_CNT_REC_DROP)
+    if dropped != 1:
+        env.checker.fault(f"CNT_REC_DROP reads {dropped} after the record offered at the release, expected 1")
+    for qpn in (2, 9):
+        await env.add_qp(qpn, pmtu=3, ring_log_size=6)
+    await env.mark_setup_done()
+    for index in range(16):
+        await env.post((2, 9)[index % 2], env.send_wqe(env.rng.randrange(0, 3000), pieces=2))
+    await env.wait_done(budget=200000)
+    await env.finish("block_reset_first_cycle")
+
+
+async def write_with_doorbell(env, qpn, config, count=6):
+    """A context WRITE of the QP with WQEs already in its new ring, and the doorbell's setup phase
+    in the cycle after the edge at which the command finished."""
+    dut = env.dut
+    env.stop_polling()
+    await env.write(L.REG_INT_STATUS, L.INT_ALL)
+    await env.write(L.REG_INT_ENABLE, L.INT_CMD_DONE)
+    config.ring_base = env.host.allocator.take(64 * config.ring_slots, align=4096)
+    env.host.add_ring(config.ring_base, config.ring_base + 64 * config.ring_slots)
+    env.qps[qpn] = QpState(config=config, pi=config.wqe_idx, ring_base=config.ring_base, wire_psn=config.psn)
+    env.dest_map[config.dest_qpn] = qpn
+    env.model.add_qp(config)
+    env.peer.add_qp(qpn, config.mtu, config.psn)
+    env.responder.qp_configs[qpn] = config
+    for index in range(count):
+        await env.post(qpn, env.send_wqe(env.rng.randrange(0, 900), pieces=2), ring=False)
+    image = config.image()
+    for word in range(16):
+        await env.write(L.REG_QP_DATA + 4 * word, (image >> (32 * word)) & 0xFFFFFFFF)
+    await env.write(L.REG_QP_CMD, qpn | (L.QP_CMD_WRITE << 16))
+
+    # CMD_DONE is set at the edge at which busy clears
+    for waited in range(2000):
+        await RisingEdge(dut.clk)
+        if to_int(dut.irq.value):
+            break
+    else:
+        env.checker.fault("the context WRITE never finished")
+    cycles, _, error = await apb_pin_access(dut, L.REG_DOORBELL, doorbell_word(qpn, env.qps[qpn].pi))
+    env.log.info("context WRITE done after %d cycles, doorbell in the next cycle took %s access cycles",
+                 waited, cycles)
+    if cycles is None or error:
+        env.checker.fault(f"doorbell after the WRITE: PREADY after {cycles} cycles, PSLVERR {int(error)}")
+    await env.write(L.REG_INT_STATUS, L.INT_ALL)
+    await env.write(L.REG_INT_ENABLE, 0)
+    env.resume_polling()
+
+
+async def check_send_state(env, qpn):
+    word = await env.read_qp(qpn)
+    state = env.qps[qpn]
+    if L.qpc_field(word, "wqe_idx") != state.pi or L.qpc_field(word, "psn") != state.wire_psn:
+        env.checker.fault(f"QP {qpn} send state wqe_idx 0x{L.qpc_field(word, 'wqe_idx'):x} psn "
+                          f"0x{L.qpc_field(word, 'psn'):x} after its traffic, expected 0x{state.pi:x} "
+                          f"and 0x{state.wire_psn:x}")
+
+
+@cocotb.test()
+async def test_qp_write_first_cycle(dut):
+    """A context WRITE of an unused QP while others send, and a doorbell in the first cycle after it."""
+    env = Env(dut, seed=905)
+    await env.start()
+    await start_traffic(env, [4, 6])
+    config = QpConfig(qpn=5, pmtu=1, ring_log_size=5, dest_qpn=0x5A5A5, dst_mac=0x02_10_00_00_00_55,
+                      psn=0xFFFFF0, wqe_idx=0xFFF8)
+    await write_with_doorbell(env, 5, config)
+    await env.mark_setup_done()
+    await env.wait_done(budget=200000)
+    await check_send_state(env, 5)
+    await env.finish("qp_write_first_cycle")
+
+
+@cocotb.test()
+async def test_qp_reset_first_cycle(dut):
+    """MODIFY to RESET on a QP in mid-traffic, a context WRITE, and a doorbell in the first cycle
+    after the WRITE completes, while other QPs keep sending."""
+    env = Env(dut, seed=904)
+    await env.start()
+    await start_traffic(env, [4, 5, 6])
+
+    # reset QP 5 with its work outstanding
+    env.peer.hold()
+    await ClockCycles(dut.clk, 200)
+    await env.qp_command(5, L.QP_CMD_MODIFY, L.QPS_RESET)
+    await ClockCycles(dut.clk, 300)
+    forget_qp(env, 5)
+    env.peer.release()
+    await env.wait_done(budget=200000)
+
+    # bring QP 5 up again and use it
+    config = QpConfig(qpn=5, pmtu=1, ring_log_size=5, dest_qpn=0x5A5A5, dst_mac=0x02_10_00_00_00_55,
+                      psn=0xFFFFF0, wqe_idx=0x1234)
+    await write_with_doorbell(env, 5, config)
+    await env.mark_setup_done()
+    await env.wait_done(budget=200000)
+    await check_send_state(env, 5)
+    await env.finish("qp_reset_first_cycle")

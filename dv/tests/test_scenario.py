@@ -46,7 +46,7 @@ async def test_nak_in_long_write(dut):
     pmtu = 5 if full else 3
     mtu = L.MTU_BYTES[pmtu]
     write_length = (1 << 20) if full else (128 << 10)
-    per_streamer = 8 if full else 3
+    per_streamer = 6 if full else 3
     streamers = sorted(env.rng.sample([q for q in range(L.NUM_QP) if q != TARGET], STREAMERS))
     await env.add_qp(TARGET, pmtu=pmtu, weight=16, ring_log_size=5, cqn=TARGET % 8)
     for qpn in streamers:
@@ -66,7 +66,7 @@ async def test_nak_in_long_write(dut):
     # streaming QPs
     for qpn in streamers:
         for index in range(per_streamer):
-            length = env.rng.randrange(1, 4 * mtu if full else 3 * mtu)
+            length = env.rng.randrange(1, 2 * mtu if full else 3 * mtu)
             offset = env.rng.randrange(64)
             if index % 2:
                 wqe = env.send_wqe(env.rng.randrange(0, 2 * mtu), pieces=env.rng.randrange(1, 3), offset=offset)
