@@ -227,9 +227,8 @@ def apb_idle(dut):
 
 
 async def apb_pin_access(dut, address, data=None, limit=20):
-    """One APB access from its setup phase in the current cycle. Call right after a rising edge,
-    with the APB master idle. Returns (access-phase cycles, prdata, pslverr), cycles None on
-    no PREADY."""
+    """One APB access from its setup phase in the current cycle, with the APB master idle.
+    Returns (access-phase cycles, prdata, pslverr), cycles None on no PREADY."""
     dut.s_apb_paddr.value = address
     dut.s_apb_pwrite.value = int(data is not None)
     dut.s_apb_pwdata.value = data or 0

@@ -229,6 +229,44 @@ async def test_first_access_after_reset(dut):
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
 
 
+@cocotb.test()
+async def test_qp_command_rules(dut):
+    """A QP_CMD write while a command is busy, or with an unknown code, gets PSLVERR and is ignored."""
+    env = Env(dut, seed=1508)
+    await env.start()
+    config = await env.add_qp(12, pmtu=2, psn=0xABCDE, wqe_idx=0x77)
+    await env.add_qp(13, pmtu=3, psn=0x13579, wqe_idx=0x10)
+    image = config.image()
+    for word in range(16):
+        await env.write(L.REG_QP_DATA + 4 * word, (image >> (32 * word)) & 0xFFFFFFFF)
+
+    # a WRITE of QP 12, then a READ of QP 13 while it is still busy
+    await env.write(L.REG_QP_CMD, 12 | (L.QP_CMD_WRITE << 16))
+    busy = await env.read(L.REG_STATUS)
+    refused = await env.write(L.REG_QP_CMD, 13 | (L.QP_CMD_READ << 16), expect_error=bool(busy & L.STATUS_QP_CMD_BUSY))
+    env.log.info("STATUS 0x%x right after the WRITE, second command PSLVERR %d", busy, int(refused))
+    if not busy & L.STATUS_QP_CMD_BUSY:
+        env.checker.fault("STATUS.QP_CMD_BUSY clear two accesses after a context WRITE was started")
+    for _ in range(200):
+        if not (await env.read(L.REG_QP_CMD_STATUS)) & 1:
+            break
+    word = 0
+    for index in range(16):
+        word |= (await env.read(L.REG_QP_DATA + 4 * index)) << (32 * index)
+    if word != image:
+        env.checker.fault("QP_DATA changed, so the refused READ of QP 13 ran")
+
+    # unknown codes
+    for code in (0, 4, 15):
+        await env.write(L.REG_QP_CMD, 13 | (code << 16), expect_error=True)
+        await expect(env, L.REG_QP_CMD_STATUS, 0, f"QP_CMD_STATUS after command code {code}")
+    word = await env.read_qp(12)
+    for name in ("psn", "wqe_idx", "pmtu", "dest_qpn"):
+        if L.qpc_field(word, name) != L.qpc_field(image, name):
+            env.checker.fault(f"QP 12 {name} reads 0x{L.qpc_field(word, name):x} after the WRITE")
+    await env.finish("qp_command_rules", dissect_capture=False)
+
+
 # -----------------------------------------------------------------------------
 # Interrupts
 # -----------------------------------------------------------------------------

@@ -4,7 +4,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from tb import layouts as L
 from tb.env import CLOCK_PS, Env, QpState
@@ -265,7 +265,7 @@ async def test_block_reset_first_cycle(dut):
 
 async def write_with_doorbell(env, qpn, config, count=6):
     """A context WRITE of the QP with WQEs already in its new ring, and the doorbell's setup phase
-    in the cycle after the edge at which the command finished."""
+    in the first cycle after the edge at which the command finished."""
     dut = env.dut
     env.stop_polling()
     await env.write(L.REG_INT_STATUS, L.INT_ALL)
@@ -284,9 +284,10 @@ async def write_with_doorbell(env, qpn, config, count=6):
         await env.write(L.REG_QP_DATA + 4 * word, (image >> (32 * word)) & 0xFFFFFFFF)
     await env.write(L.REG_QP_CMD, qpn | (L.QP_CMD_WRITE << 16))
 
-    # CMD_DONE is set at the edge at which busy clears
+    # CMD_DONE and irq rise at the edge at which busy clears, so irq is sampled mid-cycle and
+    # the doorbell's setup phase is driven in the rest of that same cycle
     for waited in range(2000):
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         if to_int(dut.irq.value):
             break
     else:
