@@ -5,7 +5,6 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb import layouts as L
 from tb.env import CLOCK_PS, Env, full_size
 from tb.system import PortProbe, wire_seconds
 
