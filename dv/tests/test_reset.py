@@ -240,7 +240,7 @@ async def test_block_reset_first_cycle(dut):
             value = to_int(dut.s_apb_prdata.value)
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
-    env.log.info("after the release: record accepted at edge %s, APB read done at edge %s (setup at edge %d)",
+    env.log.info("after the release: record accepted at edge %s, APB read done at edge %s (setup phase up to edge %d)",
                  record_edge, apb_edge, SYNC_STAGES + 1)
     if record_edge != SYNC_STAGES + 2:
         env.checker.fault(f"record offered in the first cycle after the release accepted at edge {record_edge}, "
