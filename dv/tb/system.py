@@ -18,6 +18,9 @@ REC_VALID = 0x01
 REC_READY = 0x02
 TX_VALID  = 0x04
 TX_READY  = 0x08
+AW_STALL  = 0x10
+W_STALL   = 0x20
+AW_DONE   = 0x40
 
 
 def high(signal):
@@ -64,6 +67,10 @@ class PortProbe:
                 value |= TX_VALID
             if high(dut.m_axis_tx_tready):
                 value |= TX_READY
+            if high(dut.m_axi_awvalid):
+                value |= AW_DONE if high(dut.m_axi_awready) else AW_STALL
+            if high(dut.m_axi_wvalid) and not high(dut.m_axi_wready):
+                value |= W_STALL
             self.flags.append(value)
 
     def window(self, start, end):
@@ -79,6 +86,8 @@ class PortProbe:
             "tx_beats": 0,
             "tx_backpressure": 0,
             "tx_idle": 0,
+            "writes": 0,
+            "write_stalls": 0,
         }
         for value in self.flags[low:high_index]:
             if value & REC_VALID:
@@ -96,6 +105,10 @@ class PortProbe:
                     counts["tx_backpressure"] += 1
             else:
                 counts["tx_idle"] += 1
+            if value & AW_DONE:
+                counts["writes"] += 1
+            if value & (AW_STALL | W_STALL):
+                counts["write_stalls"] += 1
         return counts
 
 

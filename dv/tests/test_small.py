@@ -75,10 +75,11 @@ async def measure_phase(env, probe, kind, make_wqe, per_qp, figures):
     )
     env.log.info(
         "%s: %d cycles, record port offered %d, accepted %d (one per %.2f offered cycles), stalled %d "
-        "(%d with the MAC idle), MAC beats %d, backpressure %d, idle %d; limited by %s",
+        "(%d with the MAC idle), MAC beats %d, backpressure %d, idle %d, completion writes %d with %d "
+        "host stall cycles; limited by %s",
         kind, counts["cycles"], counts["rec_offered"], counts["rec_accepted"], record_interval,
         counts["rec_stalled"], counts["rec_stalled_tx_idle"], counts["tx_beats"], counts["tx_backpressure"],
-        counts["tx_idle"], resource,
+        counts["tx_idle"], counts["writes"], counts["write_stalls"], resource,
     )
     if resource == "record port":
         env.checker.fault(
@@ -114,8 +115,9 @@ async def ack_burst(env, probe, per_qp, figures):
     figures["ACK burst"] = (taken, interval, counts)
     env.log.info(
         "ACK burst: %d records accepted, one every %.2f cycles while offered (%d offered cycles, %d stalled), "
-        "target one every %d",
-        taken, interval, counts["rec_offered"], counts["rec_stalled"], RECORD_INTERVAL,
+        "target one every %d; %d completion writes with %d host stall cycles",
+        taken, interval, counts["rec_offered"], counts["rec_stalled"], RECORD_INTERVAL, counts["writes"],
+        counts["write_stalls"],
     )
     if taken < total:
         env.checker.fault(f"ACK burst: {taken} of {total} records accepted")
