@@ -313,13 +313,16 @@ module lyr_rnic_tx
   // Registers
   // ===========================================================================
 
+  // The APB select is not masked after reset. The register unit's pready resets
+  // low and rises at the earliest in the second cycle after the release, and a
+  // setup phase in the first cycle must be seen to start the access.
   lyr_regs #(
       .CFG(CFG)
   ) u_regs (
       .clk            (unit_clk[CG_REGS]),
       .rst_n          (rst_n_sync),
       .active         (unit_active[CG_REGS]),
-      .psel           (s_apb_psel & run),
+      .psel           (s_apb_psel),
       .penable        (s_apb_penable),
       .pwrite         (s_apb_pwrite),
       .paddr          (s_apb_paddr),
