@@ -109,7 +109,13 @@ module lyr_wqe_prefetch
     logic [BASE_W-1:0] base;
     logic [3:0]        log_size;
     logic [FID_W-1:0]  fid;
+    logic              drain;     // release after a flush record
   } op_t;
+
+  typedef struct packed {
+    logic     drain;
+    release_t rel;
+  } rel_in_t;
 
   // ===========================================================================
   // Run enable
@@ -136,11 +142,19 @@ module lyr_wqe_prefetch
   fetch_req_t in_fetch;
   logic       in_fetch_ready;
   logic       in_rel_valid;
-  release_t   in_rel;
+  rel_in_t    in_rel;
   logic       in_rel_ready;
   logic       in_head_valid;
   head_req_t  in_head;
   logic       in_head_ready;
+
+  // releases after flush records
+  rel_in_t          rel_push;
+  logic             rel_skid_ready;
+  logic             drain_rel_valid;
+  logic [QPN_W-1:0] drain_rel_qpn;
+  logic             drain_void;
+  logic             drain_active;
 
   lyr_skid #(
       .T(doorbell_t)
@@ -216,14 +230,25 @@ module lyr_wqe_prefetch
       .out_ready(in_fetch_ready)
   );
 
+  // Releases after a flush record share the segmenter's queue and go first. The segmenter never
+  // releases a QP in flush mode, so neither source can overtake the other on one QP.
+  always_comb begin
+    rel_push       = '0;
+    rel_push.drain = drain_rel_valid;
+    rel_push.rel   = rel;
+    if (drain_rel_valid) rel_push.rel.qpn = drain_rel_qpn;
+  end
+
+  assign release_ready = rel_skid_ready & ~drain_rel_valid;
+
   lyr_skid #(
-      .T(release_t)
+      .T(rel_in_t)
   ) u_rel_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_valid),
-      .in_data  (rel),
-      .in_ready (release_ready),
+      .in_valid (release_valid | drain_rel_valid),
+      .in_data  (rel_push),
+      .in_ready (rel_skid_ready),
       .out_valid(in_rel_valid),
       .out_data (in_rel),
       .out_ready(in_rel_ready)
@@ -263,6 +288,7 @@ module lyr_wqe_prefetch
 
   logic [FETCH_IDS-1:0] fetch_busy;
   logic [FETCH_IDS-1:0] fetch_stale;
+  logic [FETCH_IDS-1:0] fetch_drain;
   logic [QPN_W-1:0]     fetch_qpn    [FETCH_IDS];
   logic [SL_W-1:0]      fetch_slot   [FETCH_IDS][WQE_MAX];
   logic [2:0]           fetch_count      [FETCH_IDS];
@@ -358,7 +384,7 @@ module lyr_wqe_prefetch
       | SOURCES'(1 << OP_FLUSH);
 
   assign src_qpn[OP_DONE]  = fetch_qpn[done_fid];
-  assign src_qpn[OP_REL]   = in_rel.qpn;
+  assign src_qpn[OP_REL]   = in_rel.rel.qpn;
   assign src_qpn[OP_CFG]   = in_cfg.qpn;
   assign src_qpn[OP_DB]    = in_db.qpn;
   assign src_qpn[OP_FETCH] = in_fetch.qpn;
@@ -427,12 +453,15 @@ module lyr_wqe_prefetch
     s0_op.base     = in_cfg.base;
     s0_op.log_size = in_cfg.log_size;
     s0_op.fid      = (pick == OP_DONE) ? done_fid : id_pick;
+    s0_op.drain    = (pick == OP_REL) & in_rel.drain;
   end
 
   // A flush runs as a ring configuration that keeps the QP's base, size and
   // producer index, so the drop of slots and in-flight fetches is shared.
   typedef struct packed {
-    logic [RING_W-BASE_W-4-2*WIDX_W-1:0] rsvd;
+    logic [RING_W-BASE_W-6-2*WIDX_W-1:0] rsvd;
+    logic                                stop;   // reset, fetches nothing
+    logic                                drain;  // flush mode
     logic [WIDX_W-1:0]                   fi;
     logic [WIDX_W-1:0]                   pi;
     logic [3:0]                          log_size;
@@ -445,7 +474,13 @@ module lyr_wqe_prefetch
   logic [BASE_W-1:0] s2_base;
   logic [3:0]        s2_log_size;
   logic              s3_flush;
+  flush_mode_e       s3_flush_mode;
   logic              s3_refetch;
+  logic              s2_rel;
+  logic              s2_skip;
+  logic              s3_skip;
+  logic              s3_op_drain;
+  logic              s3_drain;
   logic [WIDX_W-1:0] s3_keep_pi;
   ring_entry_t       flush_ring;
 
@@ -515,20 +550,30 @@ module lyr_wqe_prefetch
     else s3_flush <= s2_valid && s2_flush;
   end
 
+  // the flush request is held until its ready, so its mode is still valid here
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_refetch <= s2_entry.pi != s2_op.idx;
-      s3_keep_pi <= s2_entry.pi;
+      s3_refetch    <= s2_entry.pi != s2_op.idx;
+      s3_keep_pi    <= s2_entry.pi;
+      s3_flush_mode <= in_flush.mode;
     end
   end
 
+  // A reset leaves the producer index at the fetch index, so a fetch request still queued in the
+  // scheduler finds nothing to fetch.
   always_comb begin
-    flush_ring    = s3_ring;
-    flush_ring.pi = s3_keep_pi;
+    flush_ring       = s3_ring;
+    flush_ring.drain = s3_flush_mode == FLUSH_ERROR;
+    flush_ring.stop  = s3_flush_mode == FLUSH_RESET;
+    if (s3_flush_mode != FLUSH_RESET) flush_ring.pi = s3_keep_pi;
   end
 
+  // a release whose record was voided by a later drop frees nothing
+  assign s2_skip = s2_op.drain & drain_void;
+  assign s2_rel  = (s2_op.kind == OP_REL) & ~s2_skip;
+
   logic unused_flush;
-  assign unused_flush = ^s2_entry.rsvd;
+  assign unused_flush = ^{s2_entry.rsvd, s2_entry.stop, s2_entry.drain};
 
   logic                   view_head_found;
   logic [SL_W-1:0]        view_head_slot;
@@ -556,7 +601,7 @@ module lyr_wqe_prefetch
       .s2_fetch           (s2_op.kind == OP_FETCH),
       .s2_db              (s2_op.kind == OP_DB),
       .s2_cfg             (s2_drop),
-      .s2_rel             (s2_op.kind == OP_REL),
+      .s2_rel             (s2_rel),
       .s2_idx             (s2_op.idx),
       .s2_base            (s2_base),
       .s2_log_size        (s2_log_size),
@@ -591,7 +636,8 @@ module lyr_wqe_prefetch
       .s3_head_en         (s3_head_en),
       .s3_head_pos        (s3_head_pos),
       .s3_has_work        (s3_has_work),
-      .s3_announce        (s3_announce)
+      .s3_announce        (s3_announce),
+      .s3_drain           (s3_drain)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -601,9 +647,11 @@ module lyr_wqe_prefetch
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_kind <= s2_op.kind;
-      s3_qpn  <= s2_op.qpn;
-      s3_fid  <= s2_op.fid;
+      s3_kind     <= s2_op.kind;
+      s3_qpn      <= s2_op.qpn;
+      s3_fid      <= s2_op.fid;
+      s3_op_drain <= s2_op.drain;
+      s3_skip     <= s2_skip;
     end
   end
 
@@ -615,21 +663,27 @@ module lyr_wqe_prefetch
   logic is_db;
   logic is_cfg;
   logic is_rel;
+  logic is_seg_rel;
+  logic is_drain_rel;
   logic is_done;
+  logic done_drain;
   logic is_drop;
   logic done_stale;
   logic query_cap;
   logic query_free;
 
-  assign is_fetch   = s3_valid & (s3_kind == OP_FETCH);
-  assign is_db      = s3_valid & (s3_kind == OP_DB);
-  assign is_cfg     = s3_valid & (s3_kind == OP_CFG);
-  assign cfg_done   = is_cfg;
-  assign is_rel     = s3_valid & (s3_kind == OP_REL);
-  assign is_done    = s3_valid & (s3_kind == OP_DONE);
-  assign is_drop    = is_cfg | s3_flush;
-  assign flush_done = s3_flush;
-  assign done_stale = fetch_stale[s3_fid];
+  assign is_fetch     = s3_valid & (s3_kind == OP_FETCH);
+  assign is_db        = s3_valid & (s3_kind == OP_DB);
+  assign is_cfg       = s3_valid & (s3_kind == OP_CFG);
+  assign cfg_done     = is_cfg;
+  assign is_rel       = s3_valid & (s3_kind == OP_REL) & ~s3_skip;
+  assign is_seg_rel   = is_rel & ~s3_op_drain;
+  assign is_drain_rel = s3_valid & (s3_kind == OP_REL) & s3_op_drain;
+  assign is_done      = s3_valid & (s3_kind == OP_DONE);
+  assign is_drop      = is_cfg | s3_flush;
+  assign flush_done   = s3_flush;
+  assign done_stale   = fetch_stale[s3_fid];
+  assign done_drain   = fetch_drain[s3_fid];
 
   // fetch request
   axi_ar_t                        ar_in;
@@ -672,7 +726,8 @@ module lyr_wqe_prefetch
   logic             free_wake_ready;
 
   assign commit_need = (is_db & s3_db_need) | (is_fetch & (s3_n != '0) & s3_more)
-      | (is_rel & query_cap) | (is_done & ~done_stale & query_free) | (s3_flush & s3_refetch);
+      | (is_rel & query_cap) | (is_done & ~done_stale & query_free)
+      | (s3_flush & s3_refetch & (s3_flush_mode != FLUSH_RESET));
 
   assign reserve_wake_ready = ~commit_need;
   assign free_wake_ready    = ~commit_need & ~reserve_wake_valid;
@@ -695,11 +750,12 @@ module lyr_wqe_prefetch
       work_upd_valid <= 1'b0;
       work_upd       <= '0;
     end else begin
-      work_upd_valid      <= is_drop | is_rel | (is_done & ~done_stale & s3_announce);
+      work_upd_valid      <= is_drop | is_seg_rel
+          | (is_done & ~done_stale & ~done_drain & s3_announce);
       work_upd            <= '0;
       work_upd.qpn        <= s3_qpn;
-      work_upd.has_work   <= (is_rel & s3_has_work) | is_done;
-      work_upd.clear_busy <= is_rel;
+      work_upd.has_work   <= (is_seg_rel & s3_has_work) | is_done;
+      work_upd.clear_busy <= is_seg_rel;
     end
   end
 
@@ -712,7 +768,9 @@ module lyr_wqe_prefetch
     if (!rst_n) begin
       fetch_busy  <= '0;
       fetch_stale <= '0;
+      fetch_drain <= '0;
     end else begin
+      if (ar_push) fetch_drain[s3_fid] <= s3_drain;
       if (grant[OP_FETCH]) begin
         fetch_busy[id_pick]  <= 1'b1;
         fetch_stale[id_pick] <= 1'b0;
@@ -744,6 +802,8 @@ module lyr_wqe_prefetch
   logic [SL_W:0]     buf_waddr;
   logic [7:0]        r_count_byte;
   logic [2:0]        r_count;
+  logic [7:0]        r_op_byte;
+  logic [1:0]        r_op;
 
   assign r_take       = in_r_valid;
   assign r_fid        = in_r.id[FID_W-1:0];
@@ -758,6 +818,10 @@ module lyr_wqe_prefetch
   assign r_count = (r_count_byte == 8'd0) ? 3'd1
       : (r_count_byte > 8'(WQE_MAX)) ? 3'(WQE_MAX) : r_count_byte[2:0];
 
+  // opcode for flush records, unknown values reported as Send
+  assign r_op_byte = in_r.data[7:0];
+  assign r_op      = (r_op_byte <= 8'd2) ? r_op_byte[1:0] : 2'd0;
+
   // ===========================================================================
   // Slot table
   // ===========================================================================
@@ -768,6 +832,9 @@ module lyr_wqe_prefetch
   logic [WIDX_W-1:0]  slot_idx            [SLOTS];
   logic [2:0]         slot_cnt            [SLOTS];
   logic [SLOTS-1:0]   slot_valid;
+  logic [SLOTS-1:0]   slot_announced;
+  logic [SLOTS-1:0]   slot_drain;
+  logic [1:0]         slot_op             [SLOTS];
   logic [WQE_MAX-1:0] stale_mask;
   logic               slots_active;
 
@@ -801,6 +868,7 @@ module lyr_wqe_prefetch
       .alloc_qpn          (s3_qpn),
       .alloc_idx          (s3_idx),
       .alloc_head         (s3_alloc_head),
+      .alloc_drain        (s3_drain),
       .alloc_fid          (s3_fid),
       .starve_en          (is_fetch & s3_starve),
       .starve_slot        (s3_head_slot),
@@ -822,6 +890,7 @@ module lyr_wqe_prefetch
       .cnt_we             (buf_we & ~r_beat[0]),
       .cnt_slot           (r_slot),
       .cnt_value          (r_count),
+      .op_value           (r_op),
       .valid_we           (buf_we & r_beat[0]),
       .valid_slot         (r_slot),
       .wake_valid         (reserve_wake_valid),
@@ -832,7 +901,10 @@ module lyr_wqe_prefetch
       .slot_qpn           (slot_qpn),
       .slot_idx           (slot_idx),
       .slot_cnt           (slot_cnt),
-      .slot_valid         (slot_valid)
+      .slot_valid         (slot_valid),
+      .slot_announced     (slot_announced),
+      .slot_drain         (slot_drain),
+      .slot_op            (slot_op)
   );
 
   // ===========================================================================
@@ -908,6 +980,37 @@ module lyr_wqe_prefetch
       .buf_rdata     (buf_rdata)
   );
 
+  // ===========================================================================
+  // Flush records
+  // ===========================================================================
+
+  lyr_wqe_prefetch_drain #(
+      .CFG        (CFG),
+      .flush_rec_t(flush_rec_t)
+  ) u_drain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (drain_active),
+      .slot_live      (slot_live),
+      .slot_head      (slot_head),
+      .slot_announced (slot_announced),
+      .slot_drain     (slot_drain),
+      .slot_qpn       (slot_qpn),
+      .slot_idx       (slot_idx),
+      .slot_cnt       (slot_cnt),
+      .slot_op        (slot_op),
+      .drop_en        (is_drop),
+      .drop_qpn       (s3_qpn),
+      .rel_valid      (drain_rel_valid),
+      .rel_qpn        (drain_rel_qpn),
+      .rel_ready      (rel_skid_ready),
+      .rel_done       (is_drain_rel),
+      .rel_void       (drain_void),
+      .flush_rec_valid(flush_rec_valid),
+      .flush_rec      (flush_rec),
+      .flush_rec_ready(flush_rec_ready)
+  );
+
   // one more clock after a commit lets the wake pickers see the new slot state
   logic commit_q;
 
@@ -918,21 +1021,13 @@ module lyr_wqe_prefetch
 
   assign active = in_db_valid | in_cfg_valid | in_flush_valid | in_fetch_valid | in_rel_valid | in_head_valid
       | in_r_valid | s1_valid | s2_valid | s3_valid | commit_q | done_valid | (|fetch_busy)
-      | ar_valid | work_upd_valid | fetch_need_valid | stream_active | slots_active | wait_active;
+      | ar_valid | work_upd_valid | fetch_need_valid | stream_active | slots_active | wait_active
+      | drain_active;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  // ===========================================================================
-  // Flush records
-  // ===========================================================================
-
-  assign flush_rec_valid = 1'b0;
-  assign flush_rec       = '0;
-
-  logic unused_flush_rec;
-  assign unused_flush_rec = ^{flush_rec_ready, in_flush.mode};
 
 `ifndef SYNTHESIS
   a_stage_qpn :
@@ -989,7 +1084,7 @@ module lyr_wqe_prefetch
 
   a_flush_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && s2_flush |-> flush_back >= flush_ahead
+      s2_valid && s2_flush && in_flush.mode != FLUSH_RESET |-> flush_back >= flush_ahead
       && 17'(flush_back) <= (17'(1) << s2_entry.log_size))
   else
     $error(
@@ -998,6 +1093,14 @@ module lyr_wqe_prefetch
         s2_entry.fi,
         s2_entry.pi
     );
+  a_drain_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_rel && s2_op.drain |-> view_head_found && view_head_announced)
+  else $error("lyr_wqe_prefetch: release after a flush record without an announced head");
+  a_drain_no_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_done && !done_stale && done_drain |=> !work_upd_valid)
+  else $error("lyr_wqe_prefetch: QP in flush mode reported with work");
   a_no_accept_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !db_ready && !ring_cfg_ready && !flush_ready && !fetch_req_ready && !release_ready

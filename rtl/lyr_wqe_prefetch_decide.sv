@@ -62,7 +62,8 @@ module lyr_wqe_prefetch_decide
     output logic               s3_head_en,
     output logic [  POS_W-1:0] s3_head_pos,
     output logic               s3_has_work,
-    output logic               s3_announce
+    output logic               s3_announce,
+    output logic               s3_drain
 );
 
   localparam int RESERVE = 4;
@@ -70,7 +71,9 @@ module lyr_wqe_prefetch_decide
   localparam int LO_W = 24;
 
   typedef struct packed {
-    logic [RING_W-BASE_W-4-2*WIDX_W-1:0] rsvd;
+    logic [RING_W-BASE_W-6-2*WIDX_W-1:0] rsvd;
+    logic                                stop;
+    logic                                drain;
     logic [WIDX_W-1:0]                   fi;
     logic [WIDX_W-1:0]                   pi;
     logic [3:0]                          log_size;
@@ -287,6 +290,8 @@ module lyr_wqe_prefetch_decide
       next_ring.pi = s2_idx;
     end else if (!s2_fetch) begin
       next_ring.rsvd     = '0;
+      next_ring.stop     = 1'b0;
+      next_ring.drain    = 1'b0;
       next_ring.fi       = s2_idx;
       next_ring.pi       = s2_idx;
       next_ring.log_size = s2_log_size;
@@ -304,7 +309,7 @@ module lyr_wqe_prefetch_decide
       s3_pos_free  <= '0;
       s3_pos_freed <= '0;
     end else begin
-      s3_ram_write <= s2_valid & (s2_cfg | s2_db | (s2_fetch & take[0]));
+      s3_ram_write <= s2_valid & (s2_cfg | (s2_db & ~ring.stop) | (s2_fetch & take[0]));
       s3_n         <= (s2_valid && s2_fetch) ? take_n : '0;
       s3_take      <= (s2_valid && s2_fetch) ? take : '0;
       s3_pos_free  <= !s2_valid ? '0 : (s2_cfg ? view_valid : (s2_rel ? free_pos : '0));
@@ -328,7 +333,8 @@ module lyr_wqe_prefetch_decide
       s3_base_hi     <= ring.base[BASE_W-1:LO_W];
       s3_base_hi_inc <= base_hi_inc;
       s3_fi_low      <= ring.fi[1:0];
-      s3_db_need     <= s2_idx != ring.fi;
+      s3_db_need     <= (s2_idx != ring.fi) & ~ring.stop;
+      s3_drain       <= ring.drain;
       s3_head_en     <= head_ok & queue_alloc[next_head];
       s3_head_pos    <= head_pos + next_head;
       s3_has_work    <= head_ok & next_complete;

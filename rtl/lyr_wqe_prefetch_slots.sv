@@ -43,8 +43,9 @@ module lyr_wqe_prefetch_slots
     input logic [        2:0] alloc_n,
     input logic [WQE_MAX-1:0] alloc_take,
     input logic [  QPN_W-1:0] alloc_qpn,
-    input logic [ WIDX_W-1:0] alloc_idx [WQE_MAX],
+    input logic [ WIDX_W-1:0] alloc_idx  [WQE_MAX],
     input logic               alloc_head,
+    input logic               alloc_drain,
     input logic [  FID_W-1:0] alloc_fid,
 
     // head WQE waits for reserve slots
@@ -76,6 +77,7 @@ module lyr_wqe_prefetch_slots
     input logic            cnt_we,
     input logic [SL_W-1:0] cnt_slot,
     input logic [     2:0] cnt_value,
+    input logic [     1:0] op_value,
     input logic            valid_we,
     input logic [SL_W-1:0] valid_slot,
 
@@ -87,10 +89,13 @@ module lyr_wqe_prefetch_slots
     // slot state for the head streamer
     output logic [ SLOTS-1:0] slot_live,
     output logic [ SLOTS-1:0] slot_head,
-    output logic [ QPN_W-1:0] slot_qpn  [SLOTS],
-    output logic [WIDX_W-1:0] slot_idx  [SLOTS],
-    output logic [       2:0] slot_cnt  [SLOTS],
-    output logic [ SLOTS-1:0] slot_valid
+    output logic [ QPN_W-1:0] slot_qpn      [SLOTS],
+    output logic [WIDX_W-1:0] slot_idx      [SLOTS],
+    output logic [       2:0] slot_cnt      [SLOTS],
+    output logic [ SLOTS-1:0] slot_valid,
+    output logic [ SLOTS-1:0] slot_announced,
+    output logic [ SLOTS-1:0] slot_drain,
+    output logic [       1:0] slot_op       [SLOTS]
 );
 
   localparam int RD_PTR_W = $clog2(READY);
@@ -154,18 +159,23 @@ module lyr_wqe_prefetch_slots
   logic [ SLOTS-1:0] announced;
   logic [ SLOTS-1:0] starved;
   logic [ SLOTS-1:0] reserved;
+  logic [ SLOTS-1:0] drain;
   logic [ QPN_W-1:0] qpn       [SLOTS];
   logic [WIDX_W-1:0] idx       [SLOTS];
   logic [       2:0] cnt       [SLOTS];
+  logic [       1:0] op        [SLOTS];
   logic [       1:0] need      [SLOTS];
   logic [ FID_W-1:0] fid       [SLOTS];
 
-  assign slot_live  = used & ~stale;
-  assign slot_head  = head;
-  assign slot_qpn   = qpn;
-  assign slot_idx   = idx;
-  assign slot_cnt   = cnt;
+  assign slot_live = used & ~stale;
+  assign slot_head = head;
+  assign slot_qpn = qpn;
+  assign slot_idx = idx;
+  assign slot_cnt = cnt;
   assign slot_valid = valid;
+  assign slot_announced = announced;
+  assign slot_drain = drain;
+  assign slot_op = op;
 
   // ===========================================================================
   // QP view
@@ -465,6 +475,7 @@ module lyr_wqe_prefetch_slots
       announced <= '0;
       starved   <= '0;
       reserved  <= '0;
+      drain     <= '0;
     end else begin
       // refill reservations
       if (push_n != 2'd0) reserved[fill_low] <= 1'b1;
@@ -485,6 +496,7 @@ module lyr_wqe_prefetch_slots
           announced[ready_slot[j]] <= 1'b0;
           starved[ready_slot[j]]   <= 1'b0;
           reserved[ready_slot[j]]  <= 1'b0;
+          drain[ready_slot[j]]     <= alloc_drain;
         end
       end
 
@@ -524,6 +536,7 @@ module lyr_wqe_prefetch_slots
   logic            cnt_we_q;
   logic [SL_W-1:0] cnt_slot_q;
   logic [     2:0] cnt_value_q;
+  logic [     1:0] op_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cnt_we_q <= 1'b0;
@@ -533,6 +546,7 @@ module lyr_wqe_prefetch_slots
   always_ff @(posedge clk) begin
     cnt_slot_q  <= cnt_slot;
     cnt_value_q <= cnt_value;
+    op_value_q  <= op_value;
   end
 
   // data fields
@@ -544,7 +558,10 @@ module lyr_wqe_prefetch_slots
         fid[ready_slot[j]] <= alloc_fid;
       end
     end
-    if (cnt_we_q) cnt[cnt_slot_q] <= cnt_value_q;
+    if (cnt_we_q) begin
+      cnt[cnt_slot_q] <= cnt_value_q;
+      op[cnt_slot_q]  <= op_value_q;
+    end
     if (starve_en) need[starve_slot] <= starve_need;
   end
 

@@ -20,6 +20,7 @@ SOURCES = [
     "rtl/lyr_wqe_prefetch_wait.sv",
     "rtl/lyr_wqe_prefetch_stream.sv",
     "rtl/lyr_wqe_prefetch_decide.sv",
+    "rtl/lyr_wqe_prefetch_drain.sv",
     "rtl/lyr_wqe_prefetch.sv",
 ]
 
@@ -64,6 +65,19 @@ def unpack_work_upd(value):
     return value >> 2, (value >> 1) & 1, value & 1
 
 
+FLUSH_REWIND = 0
+FLUSH_ERROR = 1
+FLUSH_RESET = 2
+
+
+def pack_flush(qpn, index, mode):
+    return (qpn << 18) | ((index & IDX_MASK) << 2) | mode
+
+
+def unpack_flush_rec(value):
+    return value >> 21, (value >> 5) & IDX_MASK, (value >> 2) & 7, value & 3
+
+
 class TestFailure(Exception):
     pass
 
@@ -83,6 +97,8 @@ class Wqe:
         self.index = index
         self.count = count
         self.slots = slots
+        opcode = slots[0][0]
+        self.op = opcode if opcode <= 2 else 0
 
 
 class Ring:
@@ -104,6 +120,9 @@ class Ring:
         self.posted_total = 0
         self.delivered = set()
         self.in_flight = {}
+        self.flush_mode = False
+        self.stopped = False
+        self.records = 0
 
     def held(self):
         return (self.fetch_index - self.release_index) & IDX_MASK
@@ -111,12 +130,14 @@ class Ring:
     def room(self):
         return self.size - ((self.pi - self.release_index) & IDX_MASK)
 
-    def post(self, count, stored_count=None):
+    def post(self, count, stored_count=None, opcode=None):
         slots = []
         for k in range(count):
             body = bytearray(self.rng.randbytes(SLOT_BYTES))
             if k == 0:
                 body[2] = count if stored_count is None else stored_count
+                if opcode is not None:
+                    body[0] = opcode
             index = (self.pi + k) & IDX_MASK
             self.memory[index % self.size] = bytes(body)
             self.delivered.discard(index)
@@ -170,6 +191,11 @@ class Harness:
         self.fetch_need_count = 0
         self.flush_request = None
         self.flushes_done = 0
+        self.after_flush = None
+        self.db_taken = {}
+        self.records = []
+        self.rec_ready_rate = 1.0
+        self.rec_hold = False
 
         # segmenter model
         self.head_queue = deque()
@@ -281,8 +307,10 @@ class Harness:
 
         dut.flush_valid.value = int(self.flush_request is not None)
         if self.flush_request is not None:
-            qpn, index, _ = self.flush_request
-            dut.flush.value = (qpn << 18) | (index << 2)
+            qpn, index, _, mode = self.flush_request
+            dut.flush.value = pack_flush(qpn, index, mode)
+
+        dut.flush_rec_ready.value = int(not self.rec_hold and rng.random() < self.rec_ready_rate)
 
         dut.ar_ready.value = int(rng.random() < self.ar_ready_rate)
         self.drive_r()
@@ -315,7 +343,8 @@ class Harness:
         dut = self.dut
 
         if dut.db_valid.value and dut.db_ready.value:
-            self.doorbells.popleft()
+            qpn = self.doorbells.popleft()[0]
+            self.db_taken[qpn] = self.cycle
         if dut.ring_cfg_valid.value and dut.ring_cfg_ready.value:
             qpn = self.ring_cfgs.popleft()[0]
             if qpn not in self.grant_set:
@@ -326,6 +355,9 @@ class Harness:
 
         if dut.flush_valid.value and dut.flush_ready.value:
             self.flush_applied()
+
+        if dut.flush_rec_valid.value and dut.flush_rec_ready.value:
+            self.flush_record(*unpack_flush_rec(int(dut.flush_rec.value)))
 
         if dut.fetch_need_valid.value:
             qpn = int(dut.fetch_need_qpn.value)
@@ -379,6 +411,8 @@ class Harness:
         elif has_work:
             check(qpn not in self.has_work, f"cycle {self.cycle}: QP {qpn} reported complete twice")
         if has_work:
+            check(not ring.flush_mode, f"cycle {self.cycle}: QP {qpn} in flush mode reported with work")
+            check(not ring.stopped, f"cycle {self.cycle}: QP {qpn} in reset reported with work")
             check(ring.head_fetched(), f"cycle {self.cycle}: QP {qpn} has_work before its head WQE arrived")
             self.has_work.add(qpn)
         else:
@@ -406,13 +440,13 @@ class Harness:
             delay = self.rng.randint(*self.release_delay)
             self.releases.append((self.cycle + delay, qpn))
 
-    def flush(self, qpn, index, wqes):
+    def flush(self, qpn, index, wqes, mode=FLUSH_REWIND):
         """Ask for a flush of the QP's slots and a refetch from index; wqes are all posted in order."""
-        self.flush_request = (qpn, index, wqes)
+        self.flush_request = (qpn, index, wqes, mode)
         self.cfg_pending[qpn] = self.cfg_pending.get(qpn, 0) + 1
 
     def flush_applied(self):
-        qpn, index, wqes = self.flush_request
+        qpn, index, wqes, mode = self.flush_request
         self.flush_request = None
         self.flushes_done += 1
         ring = self.rings[qpn]
@@ -420,12 +454,37 @@ class Harness:
         for burst in self.bursts:
             if burst["ring"] is ring:
                 burst["stale"] = True
-        start = next(k for k, wqe in enumerate(wqes) if wqe.index == index)
-        ring.posted = deque(wqes[start:])
+
+        # WQEs posted while the flush waited are refetched as well
+        listed = list(wqes) + [w for w in ring.posted if all(w is not x for x in wqes)]
         ring.fetch_index = index
         ring.release_index = index
         ring.delivered.clear()
+        ring.flush_mode = mode == FLUSH_ERROR
+        ring.stopped = mode == FLUSH_RESET
+        if mode == FLUSH_RESET:
+            ring.posted = deque()
+        else:
+            start = next((k for k, wqe in enumerate(listed) if wqe.index == index), len(listed))
+            ring.posted = deque(listed[start:])
         self.has_work.discard(qpn)
+        if self.after_flush is not None:
+            self.after_flush()
+
+    def flush_record(self, qpn, wqe_idx, slots, op):
+        self.records.append((self.cycle, qpn, wqe_idx, slots, op))
+        check(qpn in self.rings, f"cycle {self.cycle}: flush record for unknown QP {qpn}")
+        ring = self.rings[qpn]
+        check(ring.flush_mode, f"cycle {self.cycle}: flush record for QP {qpn} not in flush mode")
+        check(ring.posted, f"cycle {self.cycle}: flush record for QP {qpn} with nothing posted")
+        head = ring.posted[0]
+        check(wqe_idx == head.index, f"QP {qpn}: flush record for WQE {wqe_idx:#x}, expected {head.index:#x}")
+        check(slots == head.count, f"QP {qpn} WQE {wqe_idx:#x}: {slots} slots, expected {head.count}")
+        check(op == head.op, f"QP {qpn} WQE {wqe_idx:#x}: opcode {op}, expected {head.op}")
+        check(ring.head_fetched(), f"cycle {self.cycle}: QP {qpn} flush record before its WQE arrived")
+        ring.posted.popleft()
+        ring.release_index = (ring.release_index + head.count) & IDX_MASK
+        ring.records += 1
 
     def release(self, qpn):
         ring = self.rings[qpn]
@@ -446,6 +505,7 @@ class Harness:
         rings = list(self.rings.values()) + self.retired
         ring = next((r for r in rings if r.addr <= addr < r.addr + r.size * SLOT_BYTES), None)
         check(ring is not None, f"AR {addr:#x} outside every ring")
+        check(not ring.stopped, f"cycle {self.cycle}: fetch for QP {ring.qpn} in reset")
         count = beats // 2
         expected = ring.addr + (ring.fetch_index % ring.size) * SLOT_BYTES
         check(addr == expected, f"QP {ring.qpn}: fetch at {addr:#x}, expected {expected:#x}")
@@ -527,9 +587,10 @@ class Harness:
         dut = self.dut
         streams = sum(ring.streams for ring in self.rings.values())
         dut._log.info(
-            "cycle %d: %d WQEs streamed, %d fetches, %d fetch_need pulses, at most %d slots held",
+            "cycle %d: %d WQEs streamed, %d flush records, %d fetches, %d fetch_need pulses, at most %d slots held",
             self.cycle,
             streams,
+            len(self.records),
             len(self.ar_log),
             self.fetch_need_count,
             self.max_total_held,
@@ -557,6 +618,7 @@ async def start(dut, seed, **settings):
         "ar_ready",
         "wqe_ready",
         "flush_valid",
+        "flush_rec_ready",
     ):
         getattr(dut, name).value = 0
     dut.flush.value = 0
@@ -960,4 +1022,241 @@ async def test_flush_refetch(dut):
     await h.drain()
     check(h.stale_slots == 0, "stale slots left")
     check(h.flushes_done == 2, "flushes")
+    await h.check_idle()
+
+
+async def settle_held(h, qpn):
+    """Block a QP and wait until no packet of it is between grant and release."""
+    h.blocked.add(qpn)
+    await h.run_until(
+        lambda: qpn not in h.busy and all(q != qpn for _, q in h.releases) and qpn not in h.streaming,
+        4000,
+        f"QP {qpn} idle",
+    )
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_error_flush_records(dut):
+    """An error flush with old fetches in flight turns every WQE into a flush record, in ring order."""
+    h = await start(dut, 1313, latency=(20, 60), check_reserve=False, rec_ready_rate=0.5)
+    ring = h.add_ring(710, 6, 0xFFE8)
+    other = h.add_ring(711, 5, 0x20)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.post(710, [1, 2, 3, 4, 1, 4, 2, 1])
+    h.post(711, [2, 1, 4, 1, 3])
+
+    # two WQEs go out, then the QP moves to error with later fetches still in flight
+    await h.run_until(lambda: ring.streams >= 2, 4000, "first WQEs")
+    await settle_held(h, 710)
+    h.post(710, [3, 1, 2])
+    await h.run_until(lambda: any(b["ring"] is ring for b in h.bursts), 2000, "fetch in flight")
+    in_flight = sum(len(b["slots"]) for b in h.bursts if b["ring"] is ring)
+    h.flush(710, ring.posted[0].index, list(ring.posted), FLUSH_ERROR)
+    await h.run_until(lambda: h.flush_request is None, 200, "error flush")
+    check(in_flight > 0, "no fetch in flight at the error flush")
+    expected = len(ring.posted)
+
+    # records wait while the completion side holds them off
+    await h.run_until(lambda: ring.records >= 2, 4000, "first records")
+    h.rec_hold = True
+    await h.run_until(lambda: dut.flush_rec_valid.value == 1, 4000, "record offered")
+    offered = int(dut.flush_rec.value)
+    for _ in range(1500):
+        await h.step()
+        check(dut.flush_rec_valid.value == 1 and int(dut.flush_rec.value) == offered, "held record changed")
+    h.rec_hold = False
+
+    # WQEs posted after the error are flushed too, more than the slot cap of the QP
+    h.post(710, [h.rng.randint(1, 4) for _ in range(14)])
+    expected += 14
+    h.blocked.discard(710)
+    await h.drain()
+    check(ring.records == expected, f"{ring.records} flush records, expected {expected}")
+    check(ring.streams == 2, f"QP 710 streamed {ring.streams} WQEs in flush mode")
+    check(other.streams == 5, "other QP disturbed")
+    check(h.stale_slots == 0, "stale slots left")
+    await h.check_idle()
+
+    # a ring configuration ends flush mode and the QP sends again
+    h.retired.append(ring)
+    fresh = Ring(710, ring.addr + 0x10000, 4, 0x0007, h.rng)
+    h.configure(fresh)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.post(710, [1, 4, 2, 1, 3])
+    await h.drain()
+    check(fresh.streams == 5 and fresh.records == 0, "QP 710 after its ring configuration")
+    await h.check_idle()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_error_flush_clamp_wrap(dut):
+    """Flush records clamp opcode and slot count, across the ring end and the 16-bit index wrap."""
+    h = await start(dut, 1414, latency=(2, 25), rec_ready_rate=0.4)
+    ring = h.add_ring(720, 4, 0xFFF6, offset=0x500)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+
+    # in flush mode from the start, with nothing to refetch
+    h.flush(720, ring.pi, [], FLUSH_ERROR)
+    await h.run_until(lambda: h.flush_request is None, 200, "error flush")
+    fetches = len(h.ar_log)
+    for _ in range(50):
+        await h.step()
+    check(len(h.ar_log) == fetches, "fetch after an error flush with nothing posted")
+
+    stored = [(1, 0), (4, 5), (4, 255), (2, 2), (1, 1), (3, 3), (4, 4), (4, 9)]
+    opcodes = [0, 1, 2, 3, 255, 0x81, 0x10, 2]
+    posted = 0
+    for round_number in range(12):
+        for k in range(h.rng.randint(1, 3)):
+            count, stored_count = stored[(round_number * 3 + k) % len(stored)]
+            if ring.room() < count:
+                break
+            ring.post(count, stored_count, opcodes[(round_number + k) % len(opcodes)])
+            posted += 1
+        h.ring_doorbell(720)
+        await h.run_until(lambda: len(ring.posted) == 0, 4000, "records")
+    check(ring.records == posted, f"{ring.records} records for {posted} WQEs")
+    check(((ring.pi - 0xFFF6) & IDX_MASK) > 16, "the ring did not wrap")
+    ops = {record[4] for record in h.records}
+    sizes = {record[3] for record in h.records}
+    check(ops == {0, 1, 2} and sizes == {1, 2, 3, 4}, f"opcodes {ops}, sizes {sizes}")
+    await h.check_idle()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_reset_then_configure(dut):
+    """A reset flush stops fetching, doorbells around it are ignored, and a ring configuration restarts."""
+    h = await start(dut, 1515, latency=(20, 60), check_reserve=False)
+    ring = h.add_ring(730, 5, 0x7FF0)
+    other = h.add_ring(731, 5, 0x10)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.post(730, [2, 1, 4, 1, 3, 1])
+    h.post(731, [1, 1, 2, 4])
+    await h.run_until(lambda: ring.streams >= 1, 4000, "first WQE")
+    await settle_held(h, 730)
+    h.post(730, [2, 2])
+    await h.run_until(lambda: any(b["ring"] is ring for b in h.bursts), 2000, "fetch in flight")
+
+    # one doorbell races the flush, another comes in the first cycle after it
+    first_cycle = []
+
+    def doorbell_after():
+        ring.post(1)
+        h.doorbells.appendleft((730, ring.pi))
+        first_cycle.append(h.cycle + 1)
+
+    h.after_flush = doorbell_after
+    h.flush(730, ring.release_index, [], FLUSH_RESET)
+    ring.post(1)
+    h.ring_doorbell(730)
+    await h.run_until(lambda: h.flush_request is None, 400, "reset flush")
+    h.after_flush = None
+    await h.run_until(lambda: not h.doorbells, 100, "doorbells")
+    check(h.db_taken.get(730, -1) >= first_cycle[0], "doorbell after the reset not taken")
+    for _ in range(400):
+        await h.step()
+    check(all(qpn != 730 for qpn in h.has_work), "QP in reset has work")
+
+    # stale data has returned, the QP holds nothing until its ring is written again
+    h.stale_slots = sum(len(b["slots"]) for b in h.bursts if b["ring"] is ring)
+    check(h.stale_slots == 0, "stale fetches still in flight")
+    h.retired.append(ring)
+    fresh = Ring(730, ring.addr, 5, 0x0123, h.rng)
+    h.configure(fresh)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.blocked.discard(730)
+    h.post(730, [4, 1, 2, 3, 1])
+    await h.drain()
+    check(fresh.streams == 5, f"QP 730 streamed {fresh.streams} WQEs after the reset")
+    check(other.streams == 4, "other QP disturbed")
+    await h.check_idle()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_reset_voids_offered_record(dut):
+    """A reset while a flush record is held off keeps the record and frees every slot."""
+    h = await start(dut, 1616, latency=(2, 10), check_reserve=False)
+    ring = h.add_ring(740, 5, 0x0100)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.flush(740, ring.pi, [], FLUSH_ERROR)
+    await h.run_until(lambda: h.flush_request is None, 200, "error flush")
+    h.rec_hold = True
+    h.post(740, [2, 1, 3, 4])
+    await h.run_until(lambda: dut.flush_rec_valid.value == 1 and not h.bursts, 2000, "record offered")
+    head = ring.posted[0]
+
+    h.flush(740, ring.release_index, [], FLUSH_RESET)
+    await h.run_until(lambda: h.flush_request is None, 200, "reset flush")
+    check(dut.flush_rec_valid.value == 1, "offered record withdrawn")
+
+    # the offered record still goes out, for the WQE that was at the head
+    ring.flush_mode = True
+    ring.posted = deque([head])
+    ring.delivered.update((head.index + k) & IDX_MASK for k in range(head.count))
+    h.rec_hold = False
+    await h.run_until(lambda: ring.records == 1, 200, "offered record")
+    ring.flush_mode = False
+    for _ in range(200):
+        await h.step()
+    check(len(h.records) == 1, f"{len(h.records)} records after the reset")
+    await h.check_idle()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_refetch_races_doorbells(dut):
+    """Rewinds and a final error flush while doorbells keep posting across the ring and index wrap."""
+    h = await start(dut, 1717, latency=(1, 20), release_delay=(0, 3), check_reserve=False, rec_ready_rate=0.6)
+    ring = h.add_ring(750, 4, 0xFFF1, offset=0x300)
+    other = h.add_ring(751, 6, 0x1000)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    target = 260
+    posted = 0
+    rewinds = 0
+
+    def feed():
+        nonlocal posted
+        if posted < target and ring.room() >= 4 and h.rng.random() < 0.3:
+            ring.post(h.rng.choice([1, 1, 2, 3, 4]))
+            posted += 1
+            h.ring_doorbell(750)
+        if other.room() >= 4 and h.rng.random() < 0.05:
+            h.post(751, [h.rng.randint(1, 4)])
+
+    async def step_fed(cycles):
+        for _ in range(cycles):
+            feed()
+            await h.step()
+
+    while posted < target * 3 // 4:
+        await step_fed(h.rng.randint(20, 120))
+        if not ring.posted:
+            continue
+        h.blocked.add(750)
+        for _ in range(4000):
+            if 750 not in h.busy and all(q != 750 for _, q in h.releases) and 750 not in h.streaming:
+                break
+            await step_fed(1)
+        if ring.posted:
+            h.flush(750, ring.posted[0].index, list(ring.posted))
+            for _ in range(400):
+                if h.flush_request is None:
+                    break
+                await step_fed(1)
+            check(h.flush_request is None, "rewind not applied")
+            rewinds += 1
+        h.blocked.discard(750)
+
+    # error flush, then the rest of the postings flush in order
+    await settle_held(h, 750)
+    streamed = ring.streams
+    h.flush(750, ring.posted[0].index if ring.posted else ring.pi, list(ring.posted), FLUSH_ERROR)
+    while h.flush_request is not None:
+        await step_fed(1)
+    while posted < target:
+        await step_fed(1)
+    await h.drain()
+    check(ring.streams + ring.records == posted, f"{ring.streams} streamed and {ring.records} flushed of {posted}")
+    check(ring.streams == streamed, "QP streamed in flush mode")
+    check(rewinds >= 5, f"only {rewinds} rewinds")
+    check(((ring.pi - 0xFFF1) & IDX_MASK) > 0x0F, "the 16-bit index did not wrap")
     await h.check_idle()
