@@ -193,6 +193,8 @@ class Harness:
         self.flushes_done = 0
         self.after_flush = None
         self.db_taken = {}
+        self.void_record = None
+        self.void_records = 0
         self.records = []
         self.rec_ready_rate = 1.0
         self.rec_hold = False
@@ -354,6 +356,12 @@ class Harness:
             self.fetch_current = None
 
         if dut.flush_valid.value and dut.flush_ready.value:
+            # the flush is acknowledged with the update that clears has-work, in every mode
+            update = unpack_work_upd(int(dut.work_upd.value)) if dut.work_upd_valid.value else None
+            check(
+                update == (self.flush_request[0], 0, 0),
+                f"cycle {self.cycle}: flush_ready without the has-work clear of QP {self.flush_request[0]}",
+            )
             self.flush_applied()
 
         if dut.flush_rec_valid.value and dut.flush_rec_ready.value:
@@ -391,6 +399,8 @@ class Harness:
         for name, signal in self.probes.items():
             if signal.value:
                 self.events[name] = self.events.get(name, 0) + 1
+        if dut.is_drain_rel.value and dut.s3_skip.value:
+            self.events["voided releases"] = self.events.get("voided releases", 0) + 1
 
     # ---- scheduler and segmenter models ------------------------------------
 
@@ -462,10 +472,19 @@ class Harness:
         ring.delivered.clear()
         ring.flush_mode = mode == FLUSH_ERROR
         ring.stopped = mode == FLUSH_RESET
+
+        # a record already offered is still delivered, for the WQE as it was before the flush
+        if self.dut.flush_rec_valid.value:
+            offered = unpack_flush_rec(int(self.dut.flush_rec.value))
+            if offered[0] == qpn:
+                self.void_record = offered
         if mode == FLUSH_RESET:
             ring.posted = deque()
         else:
-            start = next((k for k, wqe in enumerate(listed) if wqe.index == index), len(listed))
+            start = next((k for k, wqe in enumerate(listed) if wqe.index == index), None)
+            if start is None:
+                check(index == ring.pi, f"QP {qpn}: flush to {index:#x}, which is no posted WQE")
+                start = len(listed)
             ring.posted = deque(listed[start:])
         self.has_work.discard(qpn)
         if self.after_flush is not None:
@@ -473,6 +492,10 @@ class Harness:
 
     def flush_record(self, qpn, wqe_idx, slots, op):
         self.records.append((self.cycle, qpn, wqe_idx, slots, op))
+        if self.void_record == (qpn, wqe_idx, slots, op):
+            self.void_record = None
+            self.void_records += 1
+            return
         check(qpn in self.rings, f"cycle {self.cycle}: flush record for unknown QP {qpn}")
         ring = self.rings[qpn]
         check(ring.flush_mode, f"cycle {self.cycle}: flush record for QP {qpn} not in flush mode")
@@ -599,7 +622,12 @@ class Harness:
             dut._log.info("events: %s", ", ".join(f"{name} {count}" for name, count in sorted(self.events.items())))
         for _ in range(16):
             await self.step()
-        check(not dut.active.value, "prefetch still active 16 cycles after the last transfer")
+        if dut.active.value:
+            parts = ("slots_active", "wait_active", "stream_active", "drain_active", "commit_q", "fetch_busy", "fetch_stale",
+                     "ar_valid", "done_valid", "in_r_valid", "s1_valid", "in_fetch_valid", "src_valid", "src_elig",
+                     "done_fid", "done_count", "pick_any")
+            states = ", ".join(f"{name} {getattr(dut, name).value}" for name in parts)
+            raise TestFailure(f"prefetch still active 16 cycles after the last transfer ({states})")
         check(int(dut.u_slots.free_count.value) == SLOTS, f"{int(dut.u_slots.free_count.value)} slots free at idle")
 
 
@@ -1190,15 +1218,12 @@ async def test_reset_voids_offered_record(dut):
     check(dut.flush_rec_valid.value == 1, "offered record withdrawn")
 
     # the offered record still goes out, for the WQE that was at the head
-    ring.flush_mode = True
-    ring.posted = deque([head])
-    ring.delivered.update((head.index + k) & IDX_MASK for k in range(head.count))
     h.rec_hold = False
-    await h.run_until(lambda: ring.records == 1, 200, "offered record")
-    ring.flush_mode = False
+    await h.run_until(lambda: h.void_records == 1, 200, "offered record")
     for _ in range(200):
         await h.step()
     check(len(h.records) == 1, f"{len(h.records)} records after the reset")
+    check(h.records[0][2] == head.index, "offered record is not the head WQE")
     await h.check_idle()
 
 
@@ -1260,3 +1285,33 @@ async def test_refetch_races_doorbells(dut):
     check(rewinds >= 5, f"only {rewinds} rewinds")
     check(((ring.pi - 0xFFF1) & IDX_MASK) > 0x0F, "the 16-bit index did not wrap")
     await h.check_idle()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_flush_meets_record_release(dut):
+    """A second error flush lands at every cycle around the acceptance of an offered flush record."""
+    h = await start(dut, 1818, latency=(2, 8), check_reserve=False)
+    ring = h.add_ring(760, 5, 0xFFFA)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.flush(760, ring.pi, [], FLUSH_ERROR)
+    await h.run_until(lambda: h.flush_request is None, 200, "error flush")
+    for delta in range(-8, 9):
+        h.rec_hold = True
+        h.post(760, [h.rng.randint(1, 4) for _ in range(3)])
+        await h.run_until(lambda: dut.flush_rec_valid.value == 1 and not h.bursts, 2000, "record offered")
+        for _ in range(10):
+            await h.step()
+        wqes = list(ring.posted)
+        records = len(h.records)
+        for step in range(24):
+            if step == 10:
+                h.rec_hold = False
+            if step == 10 + delta:
+                h.flush(760, wqes[0].index, wqes, FLUSH_ERROR)
+            await h.step()
+        await h.run_until(lambda: h.flush_request is None, 200, "second error flush")
+        check(len(h.records) > records, f"delta {delta}: offered record not delivered")
+        await h.drain()
+        await h.check_idle()
+    check(h.void_records >= 3, f"only {h.void_records} records met a flush before their acceptance")
+    check(h.events.get("voided releases", 0) >= 1, "no flush landed between a record and its release")
