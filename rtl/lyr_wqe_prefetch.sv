@@ -550,13 +550,18 @@ module lyr_wqe_prefetch
     else s3_flush <= s2_valid && s2_flush;
   end
 
-  // the flush request is held until its ready, so its mode is still valid here
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_refetch    <= s2_entry.pi != s2_op.idx;
-      s3_keep_pi    <= s2_entry.pi;
-      s3_flush_mode <= in_flush.mode;
+      s3_refetch <= s2_entry.pi != s2_op.idx;
+      s3_keep_pi <= s2_entry.pi;
     end
+  end
+
+  // The flush request is held until its ready, so its mode is still valid here. Stage 3 flags
+  // added for recovery load every cycle to keep load off s2_valid, which feeds the pick.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s3_flush_mode <= FLUSH_REWIND;
+    else s3_flush_mode <= in_flush.mode;
   end
 
   // A reset leaves the producer index at the fetch index, so a fetch request still queued in the
@@ -647,9 +652,17 @@ module lyr_wqe_prefetch
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_kind     <= s2_op.kind;
-      s3_qpn      <= s2_op.qpn;
-      s3_fid      <= s2_op.fid;
+      s3_kind <= s2_op.kind;
+      s3_qpn  <= s2_op.qpn;
+      s3_fid  <= s2_op.fid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_op_drain <= 1'b0;
+      s3_skip     <= 1'b0;
+    end else begin
       s3_op_drain <= s2_op.drain;
       s3_skip     <= s2_skip;
     end

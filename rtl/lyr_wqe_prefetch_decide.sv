@@ -300,7 +300,8 @@ module lyr_wqe_prefetch_decide
   end
 
   // The freed positions and their count are zero in a cycle without a release or a drop, so the
-  // slots take them without waiting for the operation kind.
+  // slots take them without waiting for the operation kind. A doorbell of a stopped ring writes
+  // nothing and asks for no fetch, so the ring stays empty until it is configured again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_ram_write <= 1'b0;
@@ -334,12 +335,17 @@ module lyr_wqe_prefetch_decide
       s3_base_hi_inc <= base_hi_inc;
       s3_fi_low      <= ring.fi[1:0];
       s3_db_need     <= (s2_idx != ring.fi) & ~ring.stop;
-      s3_drain       <= ring.drain;
       s3_head_en     <= head_ok & queue_alloc[next_head];
       s3_head_pos    <= head_pos + next_head;
       s3_has_work    <= head_ok & next_complete;
       s3_announce    <= head_complete & ~view_head_announced;
     end
+  end
+
+  // loaded every cycle, which keeps it off the stage-2 valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s3_drain <= 1'b0;
+    else s3_drain <= ring.drain;
   end
 
   always_comb begin

@@ -57,22 +57,22 @@ module lyr_wqe_prefetch_drain
   // ===========================================================================
 
   // a complete head WQE of a QP in flush mode is announced like any other
-  logic [SLOTS-1:0] cand;
+  logic [SLOTS-1:0] candidate;
   logic [GROUPS-1:0] group_any;
   logic [GROUP_W-1:0] group_pick[GROUPS];
-  logic cand_any;
-  logic [SL_W-1:0] cand_slot;
+  logic candidate_any;
+  logic [SL_W-1:0] candidate_slot;
 
-  assign cand = slot_live & slot_head & slot_announced & slot_drain;
+  assign candidate = slot_live & slot_head & slot_announced & slot_drain;
 
   always_comb begin
-    cand_any  = 1'b0;
-    cand_slot = '0;
+    candidate_any  = 1'b0;
+    candidate_slot = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_any[g]  = 1'b0;
       group_pick[g] = '0;
       for (int b = GROUP - 1; b >= 0; b--) begin
-        if (g * GROUP + b < SLOTS && cand[g*GROUP+b]) begin
+        if (g * GROUP + b < SLOTS && candidate[g*GROUP+b]) begin
           group_any[g]  = 1'b1;
           group_pick[g] = GROUP_W'(b);
         end
@@ -80,24 +80,24 @@ module lyr_wqe_prefetch_drain
     end
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (group_any[g]) begin
-        cand_any  = 1'b1;
-        cand_slot = SL_W'(g * GROUP) | SL_W'(group_pick[g]);
+        candidate_any  = 1'b1;
+        candidate_slot = SL_W'(g * GROUP) | SL_W'(group_pick[g]);
       end
     end
   end
 
   // The search is registered ahead of the load. The load checks the slot again, because a
   // release or drop at the last commit may have taken it away.
-  logic            cand_q;
-  logic [SL_W-1:0] cand_slot_q;
+  logic            candidate_q;
+  logic [SL_W-1:0] candidate_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_q      <= 1'b0;
-      cand_slot_q <= '0;
+      candidate_q      <= 1'b0;
+      candidate_slot_q <= '0;
     end else begin
-      cand_q      <= cand_any;
-      cand_slot_q <= cand_slot;
+      candidate_q      <= candidate_any;
+      candidate_slot_q <= candidate_slot;
     end
   end
 
@@ -110,8 +110,8 @@ module lyr_wqe_prefetch_drain
   logic   [QPN_W-1:0] load_qpn;
   logic               void_hit;
 
-  assign load     = (state == ST_IDLE) & cand_q & cand[cand_slot_q];
-  assign load_qpn = slot_qpn[cand_slot_q];
+  assign load     = (state == ST_IDLE) & candidate_q & candidate[candidate_slot_q];
+  assign load_qpn = slot_qpn[candidate_slot_q];
 
   // A drop of the QP after the load voids the release, so the slots of a refetch are kept. The
   // record itself is already offered and is still delivered.
@@ -138,13 +138,15 @@ module lyr_wqe_prefetch_drain
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_rec <= '0;
+    end else if (load) begin
       flush_rec         <= '0;
       flush_rec.qpn     <= load_qpn;
-      flush_rec.wqe_idx <= slot_idx[cand_slot_q];
-      flush_rec.slots   <= slot_cnt[cand_slot_q];
-      flush_rec.wqe_op  <= slot_op[cand_slot_q];
+      flush_rec.wqe_idx <= slot_idx[candidate_slot_q];
+      flush_rec.slots   <= slot_cnt[candidate_slot_q];
+      flush_rec.wqe_op  <= slot_op[candidate_slot_q];
     end
   end
 
@@ -152,7 +154,7 @@ module lyr_wqe_prefetch_drain
   assign rel_valid       = (state == ST_RELEASE) & ~rel_void;
   assign rel_qpn         = flush_rec.qpn;
 
-  assign active          = (state != ST_IDLE) | cand_q;
+  assign active          = (state != ST_IDLE) | candidate_q;
 
   // ===========================================================================
   // Assertions
