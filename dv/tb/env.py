@@ -23,6 +23,7 @@ from .mac import FrameMonitor, Mac
 from .model import (
     REQUEST_OPCODES,
     RESPONSE_OPCODES,
+    STRAGGLER_CYCLES,
     GlobalConfig,
     RequesterModel,
     packet_count,
@@ -37,6 +38,8 @@ warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext
 CLOCK_PS = 1740
 RESET_CYCLES = 8
 APB_TIMEOUT = 2000
+WATCHDOG_CYCLES = 200_000
+WATCHDOG_POLL = 1000
 
 
 def full_size():
@@ -102,6 +105,7 @@ class Env:
         peer_delay=40,
         coalesce=1,
         stall_cycles=20000,
+        watchdog=None,
     ):
         self.dut = dut
         self.seed = seed
@@ -133,7 +137,10 @@ class Env:
         self.completions_at_reset = 0
         self.expect_idle_credits = True
         self.progress_cycle = 0
+        self.watchdog_cycles = watchdog or max(WATCHDOG_CYCLES, 5 * stall_cycles)
+        self.payload_failures = []
         self._tasks = []
+        self._watchdog = None
         self.clock = None
 
     # -------------------------------------------------------------------------
@@ -149,6 +156,7 @@ class Env:
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, dut.rst_n, reset_active_level=False)
         self.host = HostMemory(dut, dut.clk, dut.rst_n, self.checker, self.cycle, self.rng, self.timing)
+        self.host.error_observers.append(self._on_read_error)
         self.mac = Mac(dut, dut.clk, dut.rst_n, self.mac_mode, self.mac_pause, self.rng)
         self.monitor = FrameMonitor(dut, dut.clk, self.checker, self.cycle, self._on_frame)
         self.records = RecordPort(dut, dut.clk, self.cycle, self.rng, self.record_gap)
@@ -215,6 +223,23 @@ class Env:
         self.records.start()
         self.peer.start()
         self._tasks = [cocotb.start_soon(self._poll_cqs())]
+        if self._watchdog is None:
+            self._watchdog = cocotb.start_soon(self._watch())
+
+    def note_progress(self):
+        self.progress_cycle = max(self.progress_cycle, self.cycle())
+
+    async def _watch(self):
+        """Fails the test when nothing moves at any port for watchdog_cycles, so a hang is
+        reported in simulated cycles instead of by the runner's wall-clock limit."""
+        while True:
+            await ClockCycles(self.dut.clk, WATCHDOG_POLL)
+            idle = self.cycle() - self.progress_cycle
+            if idle > self.watchdog_cycles:
+                waiting = "; ".join(self.outstanding()[:8]) or "nothing outstanding"
+                self.checker.fault(f"watchdog: no frame, completion, record or register access for {idle} cycles "
+                                   f"(limit {self.watchdog_cycles}): {waiting}")
+                raise AssertionError(self.checker.faults[-1])
 
     def stop_polling(self):
         """Stop the CQ poller, whose CI writes are APB traffic."""
@@ -228,6 +253,9 @@ class Env:
 
     def _stop_processes(self):
         self.stop_polling()
+        if self._watchdog is not None:
+            self._watchdog.cancel()
+            self._watchdog = None
         self.host.stop()
         self.monitor.stop()
         self.records.stop()
@@ -254,7 +282,9 @@ class Env:
 
     async def _apb(self, access, label):
         try:
-            return await with_timeout(access, APB_TIMEOUT * CLOCK_PS, "ps")
+            response = await with_timeout(access, APB_TIMEOUT * CLOCK_PS, "ps")
+            self.note_progress()
+            return response
         except SimTimeoutError:
             self.checker.fault(f"APB {label} got no PREADY within {APB_TIMEOUT} cycles")
             raise AssertionError(self.checker.faults[0]) from None
@@ -325,7 +355,7 @@ class Env:
 
         self.qps[qpn] = QpState(config=config, pi=config.wqe_idx, ring_base=config.ring_base, wire_psn=config.psn)
         self.dest_map[config.dest_qpn] = qpn
-        self.model.add_qp(config)
+        self.model.add_qp(config, self.cycle())
         self.peer.add_qp(qpn, config.mtu, config.psn)
         self.responder.qp_configs[qpn] = config
         return config
@@ -337,6 +367,8 @@ class Env:
         await self.qp_command(config.qpn, L.QP_CMD_WRITE)
 
     async def qp_command(self, qpn, command, state=0, budget=2000):
+        if self.baseline is not None:
+            self.recovery_events += 1
         await self.write(L.REG_QP_CMD, qpn | (command << 16) | (state << 24))
         for _ in range(budget):
             if not (await self.read(L.REG_QP_CMD_STATUS)) & 1:
@@ -350,6 +382,95 @@ class Env:
         for index in range(16):
             word |= (await self.read(L.REG_QP_DATA + 4 * index)) << (32 * index)
         return word
+
+    async def set_tick_prescale(self, cycles):
+        await self.write(L.REG_TICK_PRESCALE, cycles)
+        self.glb.tick_prescale = cycles
+
+    async def modify_qp(self, qpn, state):
+        """MODIFY the QP to a new state. The model moves first, because records accepted while
+        the command runs may be applied before or after it; tests keep the peer quiet meanwhile."""
+        self.model.modify(qpn, state, self.cycle())
+        if state == L.QPS_RESET:
+            self.peer.forget(qpn)
+            self.records.forget(qpn)
+        return await self.qp_command(qpn, L.QP_CMD_MODIFY, state)
+
+    async def reset_qp(self, qpn, settle=STRAGGLER_CYCLES):
+        """MODIFY to RESET, then wait until packets already past check-in have left."""
+        await self.modify_qp(qpn, L.QPS_RESET)
+        await ClockCycles(self.dut.clk, settle)
+        state = self.qps[qpn]
+        state.completed = state.posted
+        state.completed_slots = state.posted_slots
+
+    def fail_payload(self, qpn, index, sge, first_psn):
+        """Payload reads of the SGE return SLVERR. The model moves the QP to error with WQE index
+        as the cause when the first such read returns."""
+        self.host.error_ranges.append((sge.addr, sge.addr + max(sge.length, 1)))
+        self.payload_failures.append((sge.addr, sge.addr + max(sge.length, 1), qpn, index, first_psn))
+
+    def _on_read_error(self, arid, addr):
+        for low, high, qpn, index, first_psn in self.payload_failures:
+            if low <= addr < high:
+                self.model.fail_payload(qpn, index, first_psn, self.cycle())
+                self.recovery_events += 1
+                return
+
+    async def check_counters(self, names=None):
+        """Compare the recovery counters with the model's counts."""
+        registers = {
+            "ack_drop_window": L.REG_CNT_ACK_DROP_WINDOW,
+            "ack_drop_state": L.REG_CNT_ACK_DROP_STATE,
+            "retx": L.REG_CNT_RETX,
+            "timeout": L.REG_CNT_TIMEOUT,
+            "rnr_wait": L.REG_CNT_RNR_WAIT,
+            "nak_seq": L.REG_CNT_NAK_SEQ,
+            "nak_rnr": L.REG_CNT_NAK_RNR,
+            "nak_access": L.REG_CNT_NAK_REMOTE_ACCESS,
+            "nak_invalid": L.REG_CNT_NAK_INVALID_REQ,
+            "nak_op": L.REG_CNT_NAK_REMOTE_OP,
+        }
+        seen = {}
+        for name in names or registers:
+            seen[name] = await self.read(registers[name])
+            if seen[name] != self.model.counts[name]:
+                self.checker.fault(f"CNT_{name.upper()} reads {seen[name]}, expected {self.model.counts[name]}")
+        return seen
+
+    async def check_error_log(self):
+        """Every error log entry against the model's last error of each kind."""
+        for status in range(L.ERR_FIRST, L.ERR_LAST + 1):
+            word = await self.read(L.err_qp_register(status))
+            psn = await self.read(L.err_psn_register(status))
+            entry = self.model.errors.get(status)
+            if entry is None:
+                if word or psn:
+                    self.checker.fault(f"ERR{status}: QP word 0x{word:08x} PSN 0x{psn:06x}, expected empty")
+                continue
+            wanted = (1 << 31) | (int(entry.overrun) << 30) | entry.qpn
+            if word != wanted or psn != entry.psn:
+                self.checker.fault(
+                    f"ERR{status}: QP word 0x{word:08x} PSN 0x{psn:06x}, expected 0x{wanted:08x} PSN 0x{entry.psn:06x}"
+                )
+
+    async def check_interrupts(self, bits):
+        """INT_STATUS has every bit of bits that the model raised."""
+        status = await self.read(L.REG_INT_STATUS)
+        wanted = self.model.interrupts & bits
+        if status & bits != wanted:
+            self.checker.fault(f"INT_STATUS reads 0x{status:02x}, expected 0x{wanted:02x} under mask 0x{bits:02x}")
+        return status
+
+    async def wait_quiet(self, cycles=600, budget=60000):
+        """Wait until the peer has nothing left to send and the record port has been idle a while."""
+        start = self.cycle()
+        while not self.peer.idle() or self.records.queue:
+            if self.cycle() - start > budget:
+                self.checker.fault(f"peer still busy after {budget} cycles")
+                raise AssertionError(self.checker.faults[-1])
+            await ClockCycles(self.dut.clk, 50)
+        await ClockCycles(self.dut.clk, cycles)
 
     # -------------------------------------------------------------------------
     # Buffers and posting
@@ -468,7 +589,7 @@ class Env:
                 )
             step = packet_count(packet.reth[2], state.config.mtu) if packet.opcode == 0x0C and packet.reth else 1
             state.wire_psn = psn_add(packet.psn, step)
-            for fault in self.model.check_request(qpn, packet):
+            for fault in self.model.check_request(qpn, packet, start_cycle):
                 self.checker.fault(f"frame {len(self.captured)}: {fault}")
             self.peer.receive(qpn, packet)
         elif packet.opcode in RESPONSE_OPCODES:
@@ -496,19 +617,18 @@ class Env:
                 self.checker.fault(f"QP {qpn} frame {len(self.captured)}: {name} 0x{seen[name]:x}, expected 0x{value:x}")
 
     def _on_record_accepted(self, pending):
+        self.note_progress()
         record = pending.record
         state = self.qps.get(record.qpn)
-        if state is None:
+        if state is None or record.rtype not in (L.REC_ACK, L.REC_READ_RSP):
             return
-        position = psn_diff(record.psn, state.config.psn)
-        if record.rtype == L.REC_ACK and record.syndrome >> 5 == 0:
-            state.acked_position = max(state.acked_position, position)
-        elif record.rtype == L.REC_ACK and record.syndrome == L.SYN_NAK_SEQ:
-            if self.model.note_nak(record.qpn, record.psn):
-                state.acked_position = max(state.acked_position, position - 1)
-                self.recovery_events += 1
-        elif record.rtype == L.REC_READ_RSP:
-            state.read_reported.add(position)
+        action = self.model.on_record(record, pending.accept_cycle)
+        if action not in ("ack", "drop_window", "drop_state", "ignored", "copy", None):
+            self.recovery_events += 1
+        acked = psn_diff(self.model.qps[record.qpn].una, state.config.psn) - 1
+        state.acked_position = max(state.acked_position, acked)
+        if record.rtype == L.REC_READ_RSP:
+            state.read_reported.add(psn_diff(record.psn, state.config.psn))
 
     # -------------------------------------------------------------------------
     # Completions
@@ -553,6 +673,7 @@ class Env:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe} before its message was sent, or a second time")
             return
         wanted = expected.popleft()
+        self.model.completed(cqe.qpn, wanted.wqe_idx)
         if cqe != wanted:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe}, expected {wanted}")
         message = next((m for m in self.model.qps[cqe.qpn].requests if m.wqe_idx == wanted.wqe_idx), None)

@@ -122,6 +122,7 @@ class HostMemory:
         self.outstanding_payload = 0
         self.max_outstanding_payload = 0
         self.observers = []
+        self.error_observers = []
         self._tasks = []
         self.apply_timing(self.timing)
         cocotb.start_soon(self._follow_reset())
@@ -302,6 +303,9 @@ class HostMemory:
         beat.rid = burst.arid
         beat.rdata = int.from_bytes(self.read(address, BEAT), "little")
         beat.rresp = 2 if burst.error else 0
+        if burst.error and burst.sent == 0:
+            for observer in self.error_observers:
+                observer(burst.arid, burst.addr)
         burst.sent += 1
         beat.rlast = int(burst.sent == burst.beats)
         await self.r_source.send(beat)

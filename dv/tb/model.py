@@ -7,13 +7,32 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from .layouts import (
+    CST_FLUSHED,
+    CST_LOCAL_ACCESS,
+    CST_REMOTE_ACCESS,
+    CST_REMOTE_INVALID,
+    CST_REMOTE_OP,
+    CST_RETRY_EXCEEDED,
+    CST_RNR_EXCEEDED,
     CST_SUCCESS,
+    INT_NAK,
+    INT_QP_ERROR,
+    INT_TIMEOUT,
     PSN_MOD,
+    QPS_ERROR,
+    QPS_RESET,
+    QPS_RTS,
+    REC_ACK,
+    REC_READ_RSP,
+    SYN_NAK_ACCESS,
+    SYN_NAK_INVALID,
+    SYN_NAK_OP,
     WQE_READ,
     WQE_SEND,
     WQE_WRITE,
     Cqe,
     QpConfig,
+    Record,
     Wqe,
 )
 
@@ -154,6 +173,7 @@ class GlobalConfig:
     src_mac: int = 0x02_00_00_00_00_AA
     ttl: int = 64
     ackreq_log2: int = 0
+    tick_prescale: int = 589
 
     def ackreq_inside(self, psn):
         """AckReq inside a message: the low LOG2 bits of the PSN are all ones, two bits when LOG2 is 0."""
@@ -198,6 +218,55 @@ def build_frame(packet, qp, glb):
 
 
 # -----------------------------------------------------------------------------
+# Recovery timing and syndromes
+# -----------------------------------------------------------------------------
+
+TICK_US = 1.024
+
+# RNR timer table of the InfiniBand Architecture Specification Volume 1, in microseconds
+RNR_DELAY_US = (
+    655360, 10,     20,     30,     40,     60,     80,     120,
+    160,    240,    320,    480,    640,    960,    1280,   1920,
+    2560,   3840,   5120,   7680,   10240,  15360,  20480,  30720,
+    40960,  61440,  81920,  122880, 163840, 245760, 327680, 491520,
+)
+
+SYN_KIND_ACK = 0
+SYN_KIND_RNR = 1
+SYN_KIND_NAK = 3
+SYN_SEQ      = 0x60
+
+NAK_STATUS = {
+    SYN_NAK_INVALID: CST_REMOTE_INVALID,
+    SYN_NAK_ACCESS:  CST_REMOTE_ACCESS,
+    SYN_NAK_OP:      CST_REMOTE_OP,
+}
+NAK_COUNTER = {
+    SYN_NAK_INVALID: "nak_invalid",
+    SYN_NAK_ACCESS:  "nak_access",
+    SYN_NAK_OP:      "nak_op",
+}
+
+# Requests of a QP still allowed on the wire after its error move or reset, because packets
+# past check-in leave the block anyway
+STRAGGLER_CYCLES = 3000
+
+
+def ack_timeout_ticks(code):
+    """4.096 us times 2^code, in ticks of 1.024 us."""
+    return 4 << code
+
+
+def rnr_delay_ticks(code):
+    return RNR_DELAY_US[code & 0x1F] / TICK_US
+
+
+def before(psn, other):
+    """psn is earlier than other, modulo 2^24."""
+    return 0 < psn_diff(other, psn) < PSN_MOD // 2
+
+
+# -----------------------------------------------------------------------------
 # Requester model
 # -----------------------------------------------------------------------------
 
@@ -219,10 +288,31 @@ class QpModel:
     posted: deque = field(default_factory=deque)
     requests: list = field(default_factory=list)
     sent_packets: int = 0
-    rewind_psn: int = None          # NAKed PSN whose restart has not reached the wire yet
-    nak_psns: list = field(default_factory=list)
-    restarts: list = field(default_factory=list)   # (PSN, PSNs discarded)
+    rewind_psn: int = None          # rewind applied by the block whose restart has not reached the wire
+    rewind_kind: str = None
+    nak_psns: list = field(default_factory=list)     # sequence error rewinds, implied ones included
+    rewinds: list = field(default_factory=list)      # (PSN, kind) of every rewind
+    restarts: list = field(default_factory=list)     # (PSN, PSNs discarded) seen on the wire
     sent_after_nak: int = 0
+
+    # recovery state
+    state: int = QPS_RTS
+    una: int = 0
+    retry_left: int = 7
+    rnr_left: int = 7
+    copy_psn: int = None
+    replay: bool = False
+    horizon: int = 0
+    ignoring: bool = False
+    order: deque = field(default_factory=deque)      # posted WQEs not yet completed
+    timer_floor: int = 0
+    restart_floor: int = 0
+    error_cycle: int = None
+    error: tuple = None                              # (status, WQE index, syndrome)
+    timeouts: list = field(default_factory=list)     # (wire cycle, PSN)
+    rnr_waits: list = field(default_factory=list)    # (accept cycle, PSN, timer code)
+    read_requests: list = field(default_factory=list)  # (first PSN, last PSN) on the wire
+    most_reads: int = 0
 
 
 @dataclass
@@ -240,12 +330,27 @@ class Message:
     posted: PostedWqe = None
 
 
+@dataclass
+class ErrorEntry:
+    qpn: int
+    psn: int
+    overrun: bool = False
+
+
+COUNTERS = (
+    "ack_drop_window", "ack_drop_state", "retx", "timeout", "rnr_wait", "nak_seq",
+    "nak_rnr", "nak_access", "nak_invalid", "nak_op",
+)
+
+
 class RequesterModel:
-    """Predicts every QP's request packets and completions from its context and posted WQEs.
+    """Predicts every QP's request packets and completions from its context, posted WQEs and
+    the ACK records accepted by the block.
 
     Send and Write packets are fully determined. The length of a Read request depends on the
     free PSN credits when it is built, so a request may be cut short to a multiple of the MTU
-    unless the test has declared that credits cannot run short.
+    unless the test has declared that credits cannot run short. ACK timeouts are internal to
+    the block, so a timeout is recognised by its restart at the oldest unacknowledged PSN.
     """
 
     def __init__(self, glb):
@@ -253,16 +358,45 @@ class RequesterModel:
         self.qps = {}
         self.expected_completions = {}
         self.strict_reads = True
+        self.counts = dict.fromkeys(COUNTERS, 0)
+        self.errors = {}
+        self.interrupts = 0
 
     # setup and posting
 
-    def add_qp(self, config):
-        self.qps[config.qpn] = QpModel(config=config, next_psn=config.psn)
+    def add_qp(self, config, cycle=0):
+        qp = QpModel(config=config, next_psn=config.psn, una=config.psn)
+        qp.retry_left = config.retry_cnt
+        qp.rnr_left = config.rnr_retry
+        qp.timer_floor = cycle + self.timeout_cycles(qp)
+        self.qps[config.qpn] = qp
         self.expected_completions[config.qpn] = deque()
 
     def post(self, qpn, index, wqe, payload):
         kind = {WQE_WRITE: "write", WQE_READ: "read"}.get(wqe.opcode, "send")
-        self.qps[qpn].posted.append(PostedWqe(index=index, wqe=wqe, payload=payload, kind=kind))
+        qp = self.qps[qpn]
+        posted = PostedWqe(index=index, wqe=wqe, payload=payload, kind=kind)
+        if qp.state == QPS_ERROR:
+            qp.order.append(posted)
+            self.expected_completions[qpn].append(self._cqe(qpn, posted, CST_FLUSHED))
+            return
+        qp.posted.append(posted)
+        qp.order.append(posted)
+
+    def completed(self, qpn, index):
+        qp = self.qps.get(qpn)
+        if qp is None:
+            return
+        for posted in qp.order:
+            if posted.index == index:
+                qp.order.remove(posted)
+                return
+
+    def timeout_cycles(self, qp):
+        return ack_timeout_ticks(qp.config.timeout) * self.glb.tick_prescale
+
+    def rnr_cycles(self, code):
+        return int(rnr_delay_ticks(code) * self.glb.tick_prescale)
 
     # request stream
 
@@ -286,6 +420,8 @@ class RequesterModel:
         if head.kind == "read":
             remaining = wqe.message_length - qp.offset
             responses = min(packet_count(remaining, mtu), MAX_READ_RESPONSES)
+            if qp.replay and before(qp.next_psn, qp.horizon):
+                responses = 1
             length = remaining if responses == packet_count(remaining, mtu) else responses * mtu
             return Packet(
                 opcode=OP_READ_REQUEST,
@@ -316,20 +452,35 @@ class RequesterModel:
             wqe_idx=head.index,
         )
 
-    def check_request(self, qpn, packet):
+    def check_request(self, qpn, packet, cycle=None):
         """Compare a request seen on the wire with the model and advance. Returns a list of faults."""
         qp = self.qps[qpn]
-        if qp.rewind_psn is not None:
-            if packet.psn == qp.rewind_psn:
-                self._rewind(qp)
-            else:
-                qp.sent_after_nak += 1
+        faults = []
+        if qp.state != QPS_RTS:
+            late = cycle is not None and qp.error_cycle is not None and cycle - qp.error_cycle > STRAGGLER_CYCLES
+            if qp.state == QPS_RESET:
+                return [f"QP {qpn}: request {packet.describe()} {cycle - qp.error_cycle} cycles after its reset"] \
+                    if late else []
+            if late:
+                return [f"QP {qpn}: request {packet.describe()} {cycle - qp.error_cycle} cycles after its error move"]
+            if packet.psn != qp.next_psn:
+                return [f"QP {qpn}: request {packet.describe()} after its error move does not continue at "
+                        f"0x{qp.next_psn:06x}"]
+        elif qp.rewind_psn is not None and packet.psn == qp.rewind_psn:
+            if qp.rewind_kind == "rnr" and cycle is not None and cycle < qp.restart_floor:
+                faults.append(f"QP {qpn}: restart at 0x{packet.psn:06x} in cycle {cycle}, RNR delay ends "
+                              f"no earlier than cycle {qp.restart_floor}")
+            self._rewind(qp)
+        elif qp.rewind_psn is not None:
+            qp.sent_after_nak += 1
+        elif packet.psn != qp.next_psn and self.timeout_possible(qp, packet.psn):
+            faults += self._timeout(qp, cycle)
+
         expected = self.expected_next(qpn)
         if expected is None:
-            return [f"QP {qpn}: unexpected request {packet.describe()} (nothing posted)"]
+            return faults + [f"QP {qpn}: unexpected request {packet.describe()} (nothing posted)"]
         head = qp.head
         mtu = qp.config.mtu
-        faults = []
 
         # Read requests may be cut short by free credits
         if expected.opcode == OP_READ_REQUEST and packet.opcode == OP_READ_REQUEST and packet.reth:
@@ -364,10 +515,12 @@ class RequesterModel:
             length = expected.reth[2]
             responses = packet_count(length, mtu)
             first = qp.next_psn
+            last = psn_add(first, responses - 1)
+            faults += self._check_read_limit(qp, first, last)
             qp.next_psn = psn_add(qp.next_psn, responses)
             qp.offset += length
             done = qp.offset >= head.wqe.message_length
-            self._note_request(qpn, head, first, psn_add(first, responses - 1), True, done, responses)
+            self._note_request(qpn, head, first, last, True, done, responses)
         else:
             first = qp.next_psn
             qp.next_psn = psn_add(qp.next_psn, 1)
@@ -376,6 +529,16 @@ class RequesterModel:
             self._note_request(qpn, head, first, first, False, done, 1)
         if done:
             qp.head = None
+        return faults
+
+    def _check_read_limit(self, qp, first, last):
+        limit = qp.config.max_rd or 16
+        qp.read_requests = [r for r in qp.read_requests if not before(r[1], qp.una)]
+        qp.read_requests.append((first, last))
+        qp.most_reads = max(qp.most_reads, len(qp.read_requests))
+        if len(qp.read_requests) > limit:
+            return [f"QP {qp.config.qpn}: Read request at 0x{first:06x} makes {len(qp.read_requests)} outstanding, "
+                    f"max_rd {limit}"]
         return []
 
     def _note_request(self, qpn, head, first_psn, last_psn, is_read, done, responses):
@@ -400,7 +563,7 @@ class RequesterModel:
         message.done_issuing = done
 
         # a message finished by packets that a pending rewind discards completes only when resent
-        if done and qp.rewind_psn is None:
+        if done and qp.rewind_psn is None and qp.state == QPS_RTS:
             self.expected_completions[qpn].append(
                 Cqe(wqe_idx=head.index, qpn=qpn, opcode=message.opcode, status=CST_SUCCESS)
             )
@@ -409,34 +572,227 @@ class RequesterModel:
         qp = self.qps[qpn]
         return qp.head is not None or bool(qp.posted)
 
-    # go-back-N
+    # acknowledgement records
+
+    def _live(self, qp):
+        return qp.rewind_psn if qp.rewind_psn is not None else qp.next_psn
+
+    def _window(self, qp):
+        """Number of PSNs from the oldest unacknowledged one that an ACK may name."""
+        size = psn_diff(self._live(qp), qp.una)
+        if qp.replay:
+            size = max(size, psn_diff(qp.horizon, qp.una))
+        return size if size < PSN_MOD // 2 else 0
+
+    def _in_window(self, qp, psn):
+        return psn_diff(psn, qp.una) < self._window(qp)
+
+    def _expected_response(self, qp):
+        """PSN of the next response of the oldest Read not fully acknowledged, or None."""
+        for message in qp.requests:
+            if not message.is_read or before(message.last_psn, qp.una):
+                continue
+            if before(message.first_psn, qp.una) or message.first_psn == qp.una:
+                return qp.una
+            return message.first_psn
+        return None
+
+    def _acknowledge(self, qp, upto, cycle, reload):
+        """Acknowledge every PSN before upto. Returns True if new PSNs were acknowledged."""
+        if qp.replay:
+            live = self._live(qp)
+            if before(live, upto):
+                upto = live
+        if not before(qp.una, upto):
+            return False
+        qp.una = upto
+        qp.copy_psn = None
+        if reload:
+            qp.retry_left = qp.config.retry_cnt
+            qp.rnr_left = qp.config.rnr_retry
+            if cycle is not None:
+                qp.timer_floor = max(qp.timer_floor, cycle + self.timeout_cycles(qp))
+        if qp.replay and not before(qp.una, qp.horizon):
+            qp.replay = False
+            qp.ignoring = False
+        return True
+
+    def is_ack(self, record):
+        return record.rtype == REC_ACK and record.syndrome >> 5 == SYN_KIND_ACK
+
+    def on_record(self, record, cycle=None):
+        """Apply an accepted ACK or READ_RSP record as the block must. Returns what it did."""
+        qp = self.qps.get(record.qpn)
+        if qp is None or record.rtype not in (REC_ACK, REC_READ_RSP):
+            return None
+        if qp.state != QPS_RTS:
+            self.counts["ack_drop_state"] += 1
+            return "drop_state"
+        psn = record.psn
+        kind = record.syndrome >> 5
+        is_read_rsp = record.rtype == REC_READ_RSP
+        is_nak = not is_read_rsp and kind != SYN_KIND_ACK
+
+        if not self._in_window(qp, psn):
+            self.counts["ack_drop_window"] += 1
+            return "drop_window"
+
+        # during a replay nothing at or past the live PSN is acknowledged
+        live = self._live(qp)
+        if qp.replay and not before(psn, live):
+            if is_read_rsp:
+                self.counts["ack_drop_window"] += 1
+                return "drop_window"
+            if is_nak and record.syndrome == SYN_SEQ:
+                self._acknowledge(qp, live, cycle, reload=False)
+                self.counts["nak_seq"] += 1
+                return "clamped"
+
+        # a record that passes a missing Read response
+        expected = self._expected_response(qp)
+        if expected is not None:
+            ahead = psn_diff(psn, expected)
+            passes = ahead < PSN_MOD // 2 and (ahead > 0 or not (is_read_rsp or is_nak))
+            if passes:
+                if qp.ignoring:
+                    return "ignored"
+                return self._implied(qp, expected, cycle)
+            if is_read_rsp and ahead == 0:
+                qp.ignoring = False
+                self._acknowledge(qp, psn_add(psn, 1), cycle, reload=True)
+                return "ack"
+        if is_read_rsp:
+            self.counts["ack_drop_window"] += 1
+            return "drop_window"
+
+        if not is_nak:
+            self._acknowledge(qp, psn_add(psn, 1), cycle, reload=True)
+            return "ack"
+        if kind == SYN_KIND_RNR:
+            return self._rnr(qp, psn, record.syndrome, cycle)
+        if record.syndrome == SYN_SEQ:
+            if qp.copy_psn == psn:
+                return "copy"
+            self._acknowledge(qp, psn, cycle, reload=False)
+            self.counts["nak_seq"] += 1
+            self.interrupts |= INT_NAK
+            if not self._spend_retry(qp, cycle, SYN_SEQ):
+                return "error"
+            self._start_rewind(qp, psn, "seq")
+            qp.copy_psn = psn
+            return "rewind"
+        if record.syndrome in NAK_STATUS:
+            self._acknowledge(qp, psn, cycle, reload=False)
+            self.counts[NAK_COUNTER[record.syndrome]] += 1
+            self.interrupts |= INT_NAK
+            holder = self._holder(qp, psn)
+            self._error(qp, NAK_STATUS[record.syndrome], holder, record.syndrome, psn, cycle)
+            return "error"
+        return "unknown"
 
     def note_nak(self, qpn, psn):
-        """A sequence error NAK at psn was accepted: PSNs before it are acknowledged, and the QP
-        restarts at psn once the packets already past check-in have left. Returns False for a NAK
-        at or beyond the next PSN to send, which lies outside the window and is dropped."""
-        qp = self.qps[qpn]
-        ahead = psn_diff(qp.next_psn, psn)
-        if ahead == 0 or ahead >= PSN_MOD // 2:
+        """A sequence error NAK at psn was accepted. Returns False when the block drops it."""
+        record = Record(REC_ACK, qpn=qpn, psn=psn, syndrome=SYN_SEQ)
+        return self.on_record(record) == "rewind"
+
+    def _implied(self, qp, expected, cycle):
+        self._acknowledge(qp, expected, cycle, reload=False)
+        self.counts["nak_seq"] += 1
+        self.interrupts |= INT_NAK
+        if not self._spend_retry(qp, cycle, 0):
+            return "error"
+        self._start_rewind(qp, expected, "implied")
+        qp.copy_psn = expected
+        self._start_replay(qp)
+        qp.ignoring = True
+        return "implied"
+
+    def _rnr(self, qp, psn, syndrome, cycle):
+        self._acknowledge(qp, psn, cycle, reload=False)
+        self.counts["nak_rnr"] += 1
+        self.interrupts |= INT_NAK
+        qp.last_rnr_psn = psn
+        if qp.config.rnr_retry != 7:
+            if qp.rnr_left == 0:
+                self._error(qp, CST_RNR_EXCEEDED, self._oldest_unacknowledged(qp), syndrome, psn, cycle)
+                return "error"
+            qp.rnr_left -= 1
+        self.counts["rnr_wait"] += 1
+        code = syndrome & 0x1F
+        qp.rnr_waits.append((cycle, psn, code))
+        qp.restart_floor = (cycle or 0) + self.rnr_cycles(code)
+        qp.timer_floor = max(qp.timer_floor, qp.restart_floor + self.timeout_cycles(qp))
+        self._start_rewind(qp, psn, "rnr")
+        return "rnr"
+
+    def _spend_retry(self, qp, cycle, syndrome):
+        if qp.retry_left == 0:
+            self._error(qp, CST_RETRY_EXCEEDED, self._oldest_unacknowledged(qp), syndrome, qp.una, cycle)
             return False
-        qp.nak_psns.append(psn)
+        qp.retry_left -= 1
+        return True
+
+    def _start_replay(self, qp):
+        live = qp.next_psn
+        if not qp.replay or before(qp.horizon, live):
+            qp.horizon = live
+        qp.replay = True
+
+    def _start_rewind(self, qp, psn, kind):
+        qp.rewinds.append((psn, kind))
+        if kind in ("seq", "implied"):
+            qp.nak_psns.append(psn)
         qp.rewind_psn = psn
+        qp.rewind_kind = kind
         qp.sent_after_nak = 0
         resent = {m.wqe_idx for m in qp.requests if reaches(m, psn)}
-        expected = self.expected_completions[qpn]
+        expected = self.expected_completions[qp.config.qpn]
         kept = [cqe for cqe in expected if cqe.wqe_idx not in resent]
         expected.clear()
         expected.extend(kept)
-        return True
+
+    def timeout_possible(self, qp, psn):
+        return qp.state == QPS_RTS and psn == qp.una and psn_diff(qp.next_psn, qp.una) != 0
+
+    def _timeout(self, qp, cycle):
+        faults = []
+        qpn = qp.config.qpn
+        qp.timeouts.append((cycle, qp.una))
+        self.counts["timeout"] += 1
+        self.interrupts |= INT_TIMEOUT
+        if cycle is not None and cycle < qp.timer_floor:
+            faults.append(f"QP {qpn}: timeout restart at 0x{qp.una:06x} in cycle {cycle}, "
+                          f"the ACK timer expires no earlier than cycle {qp.timer_floor}")
+        qp.timer_floor = max(qp.timer_floor, cycle or 0) + self.timeout_cycles(qp)
+        if qp.retry_left == 0:
+            faults.append(f"QP {qpn}: timeout restart at 0x{qp.una:06x} with no retry left")
+        else:
+            qp.retry_left -= 1
+        self._start_replay(qp)
+        qp.ignoring = True
+        self._start_rewind(qp, qp.una, "timeout")
+        self._rewind(qp)
+        return faults
 
     def is_restart(self, qpn, psn):
         qp = self.qps.get(qpn)
-        return qp is not None and qp.rewind_psn is not None and psn == qp.rewind_psn
+        if qp is None:
+            return False
+        if qp.rewind_psn is not None:
+            return psn == qp.rewind_psn
+        return self.timeout_possible(qp, psn)
 
     def _rewind(self, qp):
         psn = qp.rewind_psn
+        kind = qp.rewind_kind
         qp.rewind_psn = None
-        qp.restarts.append((psn, psn_diff(qp.next_psn, psn)))
+        qp.rewind_kind = None
+        discarded = psn_diff(qp.next_psn, psn)
+        qp.restarts.append((psn, discarded))
+        self.counts["retx"] += discarded
+        if kind == "implied" and before(qp.horizon, qp.next_psn):
+            qp.horizon = qp.next_psn
+        qp.read_requests = [r for r in qp.read_requests if before(r[1], psn)]
 
         kept = [m for m in qp.requests if not reaches(m, psn)]
         resent = [m for m in qp.requests if reaches(m, psn)]
@@ -450,8 +806,8 @@ class RequesterModel:
         # restarting inside a message keeps its first PSN and resends from the NAKed packet
         holder = resent[0] if resent else None
         if holder is not None and holder.first_psn != psn:
-            before = psn_diff(psn, holder.first_psn)
-            qp.offset = before * qp.config.mtu
+            before_count = psn_diff(psn, holder.first_psn)
+            qp.offset = before_count * qp.config.mtu
             holder.last_psn = psn_add(psn, -1)
             holder.done_issuing = False
             ranges = []
@@ -464,6 +820,77 @@ class RequesterModel:
             kept.append(holder)
         qp.requests = kept
         qp.next_psn = psn
+
+    # error moves
+
+    def _holder(self, qp, psn):
+        for message in qp.requests:
+            if not before(message.last_psn, psn):
+                return message.wqe_idx
+        return qp.head.index if qp.head is not None else None
+
+    def _acknowledged(self, qp, index):
+        for message in qp.requests:
+            if message.wqe_idx == index:
+                return message.done_issuing and before(message.last_psn, qp.una)
+        return False
+
+    def _oldest_unacknowledged(self, qp):
+        for posted in qp.order:
+            if not self._acknowledged(qp, posted.index):
+                return posted.index
+        return None
+
+    def _cqe(self, qpn, posted, status, syndrome=0):
+        opcode = posted.wqe.opcode if posted.wqe.opcode in (WQE_SEND, WQE_WRITE, WQE_READ) else WQE_SEND
+        return Cqe(wqe_idx=posted.index, qpn=qpn, opcode=opcode, status=status, syndrome=syndrome)
+
+    def _error(self, qp, status, cause, syndrome, log_psn, cycle):
+        """Move the QP to error. Acknowledged WQEs complete with SUCCESS, the cause with its status
+        and every other WQE, including those posted later, with FLUSHED."""
+        qpn = qp.config.qpn
+        qp.state = QPS_ERROR
+        qp.error_cycle = cycle
+        qp.error = (status, cause, syndrome)
+        qp.rewind_psn = None
+        qp.rewind_kind = None
+        qp.replay = False
+        qp.ignoring = False
+        expected = self.expected_completions[qpn]
+        expected.clear()
+        for posted in qp.order:
+            if self._acknowledged(qp, posted.index):
+                expected.append(self._cqe(qpn, posted, CST_SUCCESS))
+            elif status is not None and posted.index == cause:
+                expected.append(self._cqe(qpn, posted, status, syndrome))
+            else:
+                expected.append(self._cqe(qpn, posted, CST_FLUSHED))
+        if status is not None:
+            previous = self.errors.get(status)
+            self.errors[status] = ErrorEntry(qpn, log_psn, previous is not None)
+            self.interrupts |= INT_QP_ERROR
+
+    def fail_payload(self, qpn, index, first_psn, cycle):
+        """A payload read of WQE index returned an error."""
+        qp = self.qps[qpn]
+        if qp.state == QPS_RTS:
+            self._error(qp, CST_LOCAL_ACCESS, index, 0, first_psn, cycle)
+
+    def modify(self, qpn, state, cycle):
+        qp = self.qps[qpn]
+        if state == QPS_ERROR and qp.state != QPS_ERROR:
+            self._error(qp, None, None, 0, 0, cycle)
+        elif state == QPS_RESET:
+            qp.state = QPS_RESET
+            qp.error_cycle = cycle
+            qp.rewind_psn = None
+            qp.order.clear()
+            qp.posted.clear()
+            qp.head = None
+            qp.requests = []
+            self.expected_completions[qpn].clear()
+        elif state != QPS_ERROR:
+            qp.state = state
 
 
 # -----------------------------------------------------------------------------

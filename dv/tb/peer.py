@@ -71,6 +71,11 @@ class RecordPort:
         self.wake.set()
         return pending
 
+    def forget(self, qpn):
+        """Drop the ACK and READ_RSP records of the QP that are still waiting to be offered."""
+        kept = [p for p in self.queue if p.record.qpn != qpn or p.record.rtype not in (REC_ACK, REC_READ_RSP)]
+        self.queue = deque(kept)
+
     def start(self):
         self._task = cocotb.start_soon(self._run())
 
@@ -137,6 +142,8 @@ class PeerFaults:
     drop_read_rsp: set = field(default_factory=set)   # (qpn, psn) responses never reported
     drop_requests: set = field(default_factory=set)   # (qpn, psn) requests lost on the wire
     nak: dict = field(default_factory=dict)           # (qpn, psn) -> syndrome
+    drop_acks: dict = field(default_factory=dict)     # qpn -> ACKs still to lose, -1 for all
+    dead: set = field(default_factory=set)            # QPs whose responder went to error
 
 
 class RemotePeer:
@@ -161,6 +168,7 @@ class RemotePeer:
         self.sequence = 0
         self.wake = Event()
         self.ack_counts = {}
+        self.acks_lost = 0
         self.last_request_cycle = {}
         self.records_sent = 0
         self._task = None
@@ -181,6 +189,13 @@ class RemotePeer:
         self._task = self._flush_task = None
         self.schedule.clear()
 
+    def forget(self, qpn):
+        """Drop every record still owed to the QP, as after its reset."""
+        self.schedule = [entry for entry in self.schedule if entry[2].qpn != qpn]
+        heapq.heapify(self.schedule)
+        if qpn in self.qps:
+            self.qps[qpn].unacked_requests = 0
+
     def hold(self):
         self.held = True
 
@@ -197,6 +212,8 @@ class RemotePeer:
         if (qpn, packet.psn) in self.faults.drop_requests:
             self.faults.drop_requests.discard((qpn, packet.psn))
             return
+        if qpn in self.faults.dead:
+            return
         self.last_request_cycle[qpn] = self.cycle()
         offset = psn_diff(packet.psn, qp.epsn)
 
@@ -204,6 +221,12 @@ class RemotePeer:
             if (qpn, packet.psn) in self.faults.nak:
                 syndrome = self.faults.nak.pop((qpn, packet.psn))
                 self._queue(Record(REC_ACK, qpn=qpn, psn=packet.psn, syndrome=syndrome, msn=qp.msn))
+
+                # an RNR NAK leaves later packets out of sequence, and a fatal NAK ends the connection
+                if syndrome >> 5 == 1:
+                    qp.nak_sent = True
+                elif syndrome != SYN_NAK_SEQ:
+                    self.faults.dead.add(qpn)
                 return
             qp.nak_sent = False
             if packet.opcode == OP_READ_REQUEST:
@@ -248,6 +271,11 @@ class RemotePeer:
         self._queue(Record(REC_ACK, qpn=qp.qpn, psn=psn_add(qp.epsn, -1), syndrome=SYN_ACK, msn=qp.msn))
 
     def _queue(self, record):
+        lose = self.faults.drop_acks.get(record.qpn, 0)
+        if lose and record.rtype == REC_ACK and record.syndrome >> 5 == 0:
+            self.faults.drop_acks[record.qpn] = lose - 1 if lose > 0 else lose
+            self.acks_lost += 1
+            return
         self.sequence += 1
         heapq.heappush(self.schedule, (self.cycle() + self.delay, self.sequence, record))
         self.wake.set()
