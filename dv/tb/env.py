@@ -18,7 +18,7 @@ from cocotbext.axi import ApbBus, ApbMaster
 from . import layouts as L
 from .frames import FrameError, dissect, header_fields, parse_frame, write_pcap
 from .host import HostMemory, ReadTiming
-from .layouts import QpConfig, Sge, Wqe
+from .layouts import QpConfig, Record, Sge, Wqe
 from .mac import FrameMonitor, Mac
 from .model import (
     REQUEST_OPCODES,
@@ -335,6 +335,12 @@ class Env:
         return self.cqs[cqn]
 
     async def add_qp(self, qpn, ring_offset=0, **fields):
+        config = await self.new_qp(qpn, ring_offset, **fields)
+        await self.write_qp(config)
+        return config
+
+    async def new_qp(self, qpn, ring_offset=0, **fields):
+        """A QP's ring and bookkeeping, without the WRITE command that brings it up."""
         defaults = {
             "dest_qpn": 0x400000 | (qpn * 7 + 0x155) & 0x3FFFFF,
             "dst_mac": 0x02_10_00_00_00_00 | qpn,
@@ -351,7 +357,6 @@ class Env:
         if not config.ring_base:
             config.ring_base = self.host.allocator.take(ring_bytes, align=4096, offset=ring_offset)
         self.host.add_ring(config.ring_base, config.ring_base + ring_bytes)
-        await self.write_qp(config)
 
         self.qps[qpn] = QpState(config=config, pi=config.wqe_idx, ring_base=config.ring_base, wire_psn=config.psn)
         self.dest_map[config.dest_qpn] = qpn
@@ -360,11 +365,12 @@ class Env:
         self.responder.qp_configs[qpn] = config
         return config
 
-    async def write_qp(self, config):
+    async def write_qp(self, config, command=True):
         image = config.image()
         for word in range(16):
             await self.write(L.REG_QP_DATA + 4 * word, (image >> (32 * word)) & 0xFFFFFFFF)
-        await self.qp_command(config.qpn, L.QP_CMD_WRITE)
+        if command:
+            await self.qp_command(config.qpn, L.QP_CMD_WRITE)
 
     async def qp_command(self, qpn, command, state=0, budget=2000):
         if self.baseline is not None:
@@ -461,6 +467,26 @@ class Env:
         if status & bits != wanted:
             self.checker.fault(f"INT_STATUS reads 0x{status:02x}, expected 0x{wanted:02x} under mask 0x{bits:02x}")
         return status
+
+    async def send_record(self, qpn, psn, syndrome=L.SYN_ACK, rtype=L.REC_ACK, bth_opcode=0, budget=5000):
+        """Offer one ACK or READ_RSP record and wait until it is accepted."""
+        record = Record(rtype, qpn=qpn, psn=psn, syndrome=syndrome, bth_opcode=bth_opcode)
+        return await self.accepted(self.records.send(record), budget)
+
+    async def wait_for(self, condition, what, budget=50000, poll=10):
+        """Wait until condition() holds. A fault and an exception after budget cycles."""
+        start = self.cycle()
+        while not condition():
+            if self.cycle() - start > budget:
+                self.checker.fault(f"{what} not seen within {budget} cycles: " + "; ".join(self.outstanding()[:4]))
+                raise AssertionError(self.checker.faults[-1])
+            await ClockCycles(self.dut.clk, poll)
+        return self.cycle()
+
+    def requests(self, qpn, since=0):
+        """(start cycle, opcode, PSN) of every request frame of the QP from frame_log entry since on."""
+        return [(start, opcode, psn) for start, _, frame_qpn, opcode, psn, _ in self.frame_log[since:]
+                if frame_qpn == qpn and opcode in REQUEST_OPCODES]
 
     async def wait_quiet(self, cycles=600, budget=60000):
         """Wait until the peer has nothing left to send and the record port has been idle a while."""
@@ -626,6 +652,9 @@ class Env:
         if action not in ("ack", "drop_window", "drop_state", "ignored", "copy", None):
             self.recovery_events += 1
         acked = psn_diff(self.model.qps[record.qpn].una, state.config.psn) - 1
+        if action == "ack" and self.model.is_ack(record):
+            # the block may clamp at a live PSN that is further than the wire shows
+            acked = max(acked, psn_diff(record.psn, state.config.psn))
         state.acked_position = max(state.acked_position, acked)
         if record.rtype == L.REC_READ_RSP:
             state.read_reported.add(psn_diff(record.psn, state.config.psn))
@@ -669,6 +698,9 @@ class Env:
         if state.config.cqn != cq.cqn:
             self.checker.fault(f"completion for QP {cqe.qpn} in CQ {cq.cqn}, its context names CQ {state.config.cqn}")
         expected = self.model.expected_completions[cqe.qpn]
+        if cqe.status == L.CST_RETRY_EXCEEDED and (not expected or expected[0] != cqe):
+            if self.model.timeout_exhausted(cqe.qpn, self.cycle()):
+                self.recovery_events += 1
         if not expected:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe} before its message was sent, or a second time")
             return

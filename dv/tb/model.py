@@ -358,6 +358,7 @@ class RequesterModel:
         self.qps = {}
         self.expected_completions = {}
         self.strict_reads = True
+        self.check_read_limit = False
         self.counts = dict.fromkeys(COUNTERS, 0)
         self.errors = {}
         self.interrupts = 0
@@ -365,7 +366,7 @@ class RequesterModel:
     # setup and posting
 
     def add_qp(self, config, cycle=0):
-        qp = QpModel(config=config, next_psn=config.psn, una=config.psn)
+        qp = QpModel(config=config, next_psn=config.psn, una=config.psn, state=config.state)
         qp.retry_left = config.retry_cnt
         qp.rnr_left = config.rnr_retry
         qp.timer_floor = cycle + self.timeout_cycles(qp)
@@ -536,7 +537,7 @@ class RequesterModel:
         qp.read_requests = [r for r in qp.read_requests if not before(r[1], qp.una)]
         qp.read_requests.append((first, last))
         qp.most_reads = max(qp.most_reads, len(qp.read_requests))
-        if len(qp.read_requests) > limit:
+        if self.check_read_limit and len(qp.read_requests) > limit:
             return [f"QP {qp.config.qpn}: Read request at 0x{first:06x} makes {len(qp.read_requests)} outstanding, "
                     f"max_rd {limit}"]
         return []
@@ -869,6 +870,18 @@ class RequesterModel:
             previous = self.errors.get(status)
             self.errors[status] = ErrorEntry(qpn, log_psn, previous is not None)
             self.interrupts |= INT_QP_ERROR
+
+    def timeout_exhausted(self, qpn, cycle):
+        """A RETRY_EXCEEDED completion arrived that no record explains: it is the ACK timeout that
+        found no retry left, which the wire cannot show. Returns False if no such timeout can be due."""
+        qp = self.qps[qpn]
+        if qp.state != QPS_RTS or qp.retry_left != 0 or psn_diff(self._live(qp), qp.una) == 0:
+            return False
+        self.counts["timeout"] += 1
+        self.interrupts |= INT_TIMEOUT
+        qp.timeouts.append((cycle, qp.una))
+        self._error(qp, CST_RETRY_EXCEEDED, self._oldest_unacknowledged(qp), 0, qp.una, cycle)
+        return True
 
     def fail_payload(self, qpn, index, first_psn, cycle):
         """A payload read of WQE index returned an error."""

@@ -175,6 +175,8 @@ class RemotePeer:
         self._flush_task = None
 
     def add_qp(self, qpn, mtu, psn):
+        self.faults.dead.discard(qpn)
+        self.faults.drop_acks.pop(qpn, None)
         self.qps[qpn] = PeerQp(qpn=qpn, mtu=mtu, epsn=psn)
         self.ack_counts[qpn] = 0
 
@@ -260,6 +262,7 @@ class RemotePeer:
         for index in range(count):
             psn = psn_add(packet.psn, index)
             if (qp.qpn, psn) in self.faults.drop_read_rsp:
+                self.faults.drop_read_rsp.discard((qp.qpn, psn))
                 continue
             opcode = opcode_for("response", index, count)
             syndrome = SYN_ACK if opcode != OP_READ_RSP_MIDDLE else 0
