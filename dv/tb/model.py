@@ -457,6 +457,7 @@ class RequesterModel:
         """Compare a request seen on the wire with the model and advance. Returns a list of faults."""
         qp = self.qps[qpn]
         faults = []
+        timing = []
         if qp.state != QPS_RTS:
             late = cycle is not None and qp.error_cycle is not None and cycle - qp.error_cycle > STRAGGLER_CYCLES
             if qp.state == QPS_RESET:
@@ -469,17 +470,17 @@ class RequesterModel:
                         f"0x{qp.next_psn:06x}"]
         elif qp.rewind_psn is not None and packet.psn == qp.rewind_psn:
             if qp.rewind_kind == "rnr" and cycle is not None and cycle < qp.restart_floor:
-                faults.append(f"QP {qpn}: restart at 0x{packet.psn:06x} in cycle {cycle}, RNR delay ends "
+                timing.append(f"QP {qpn}: restart at 0x{packet.psn:06x} in cycle {cycle}, RNR delay ends "
                               f"no earlier than cycle {qp.restart_floor}")
             self._rewind(qp)
         elif qp.rewind_psn is not None:
             qp.sent_after_nak += 1
         elif packet.psn != qp.next_psn and self.timeout_possible(qp, packet.psn):
-            faults += self._timeout(qp, cycle)
+            timing += self._timeout(qp, cycle)
 
         expected = self.expected_next(qpn)
         if expected is None:
-            return faults + [f"QP {qpn}: unexpected request {packet.describe()} (nothing posted)"]
+            return timing + [f"QP {qpn}: unexpected request {packet.describe()} (nothing posted)"]
         head = qp.head
         mtu = qp.config.mtu
 
@@ -508,9 +509,10 @@ class RequesterModel:
                 else:
                     faults.append(f"QP {qpn}: {name} {fmt(seen)}, expected {fmt(want)} in {expected.describe()}")
         if faults:
-            return faults
+            return timing + faults
 
         # advance
+        faults = timing
         qp.sent_packets += 1
         if expected.opcode == OP_READ_REQUEST:
             length = expected.reth[2]

@@ -21,6 +21,8 @@ from .layouts import (
 )
 from .model import (
     OP_READ_REQUEST,
+    OP_SEND_FIRST,
+    OP_SEND_MIDDLE,
     OP_READ_RSP_MIDDLE,
     OP_SEND_LAST,
     OP_SEND_ONLY,
@@ -33,6 +35,8 @@ from .model import (
     psn_add,
     psn_diff,
 )
+
+SEND_OPCODES = (OP_SEND_FIRST, OP_SEND_MIDDLE, OP_SEND_LAST, OP_SEND_ONLY)
 
 # -----------------------------------------------------------------------------
 # Record port
@@ -220,8 +224,12 @@ class RemotePeer:
         offset = psn_diff(packet.psn, qp.epsn)
 
         if offset == 0:
-            if (qpn, packet.psn) in self.faults.nak:
-                syndrome = self.faults.nak.pop((qpn, packet.psn))
+            syndrome = self.faults.nak.pop((qpn, packet.psn), None)
+
+            # RNR NAKs answer Sends only
+            if syndrome is not None and syndrome >> 5 == 1 and packet.opcode not in SEND_OPCODES:
+                syndrome = None
+            if syndrome is not None:
                 self._queue(Record(REC_ACK, qpn=qpn, psn=packet.psn, syndrome=syndrome, msn=qp.msn))
 
                 # an RNR NAK leaves later packets out of sequence, and a fatal NAK ends the connection

@@ -268,27 +268,32 @@ async def test_cq_full_during_recovery(dut):
     await env.add_qp(qpn, pmtu=1, cqn=3)
     await env.mark_setup_done()
     base = env.qps[qpn].config.psn
-    lost = psn_add(base, 18)
-    env.peer.faults.drop_requests.add((qpn, lost))
-    for _ in range(24):
+
+    # seventeen Sends fill the CQ and leave one completion waiting
+    for _ in range(17):
         await env.post(qpn, env.send_wqe(env.rng.randrange(1, 200)), ring=False)
     await env.doorbell(qpn)
-
     await env.wait_for(lambda: env.completions >= 16, "sixteen completions", poll=50)
-    await env.wait_for(lambda: env.model.qps[qpn].sent_packets >= 24, "every packet sent", poll=50)
-    await ClockCycles(dut.clk, 2000)
+    await env.wait_quiet(cycles=400)
     status = await env.read(L.REG_STATUS)
     if not status & L.STATUS_CQ_STALL:
         env.checker.fault(f"STATUS reads 0x{status:x} with the CQ full, CQ_STALL expected")
+
+    # the NAK for PSN 18 must wait until the CQ has room
+    lost = psn_add(base, 18)
+    env.peer.faults.drop_requests.add((qpn, lost))
+    for _ in range(7):
+        await env.post(qpn, env.send_wqe(env.rng.randrange(1, 200)), ring=False)
+    await env.doorbell(qpn)
+    await ClockCycles(dut.clk, 3000)
+    sent = env.model.qps[qpn].sent_packets
+    env.log.info("%d packets sent with the CQ full, NAK %s", sent,
+                 "accepted" if env.model.qps[qpn].rewinds else "not accepted")
     if env.completions != 16:
         env.checker.fault(f"{env.completions} completions with a 16-entry CQ and no CI written")
     if env.model.qps[qpn].restarts:
-        env.checker.fault("the QP rewound while its completions were stalled")
+        env.checker.fault("the QP rewound while a completion waited on its full CQ")
 
-    await env.write(L.cq_register(3, L.CQ_CI), cq.ci)
-    cq.ci_written = cq.ci
-    await env.wait_for(lambda: env.completions >= 24 or env.completions - cq.ci_written >= 16, "more completions",
-                       poll=50)
     await env.write(L.cq_register(3, L.CQ_CI), cq.ci)
     cq.ci_written = cq.ci
     await env.wait_done(budget=40000)

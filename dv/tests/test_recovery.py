@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Event
 
 from tb import layouts as L
 from tb.env import Env
@@ -52,16 +52,17 @@ def requests_of(env, qpn):
 
 
 async def check_recovery(env):
-    """Every accepted NAK was answered by a restart at its PSN, and the counters agree with the model."""
+    """Every accepted rewind was answered by a restart at its PSN, and the counters agree with the model."""
     naks = 0
     discarded = 0
     for qpn, qp in env.model.qps.items():
-        if qp.rewind_psn is not None:
-            env.checker.fault(f"QP {qpn}: NAK at 0x{qp.rewind_psn:06x} accepted, no request restarted there")
+        if qp.rewind_psn is not None and qp.state == L.QPS_RTS:
+            env.checker.fault(f"QP {qpn}: rewind to 0x{qp.rewind_psn:06x} accepted, no request restarted there")
         restarted = [psn for psn, _ in qp.restarts]
-        if restarted != qp.nak_psns:
+        rewound = [psn for psn, _ in qp.rewinds][:len(restarted) if qp.state != L.QPS_RTS else None]
+        if restarted != rewound:
             env.checker.fault(
-                f"QP {qpn}: NAKs at {[hex(p) for p in qp.nak_psns]}, restarts at {[hex(p) for p in restarted]}"
+                f"QP {qpn}: rewinds to {[hex(p) for p in rewound]}, restarts at {[hex(p) for p in restarted]}"
             )
         naks += len(qp.nak_psns)
         discarded += sum(count for _, count in qp.restarts)
@@ -69,6 +70,7 @@ async def check_recovery(env):
             env.log.info("QP %d restarted at 0x%06x, %d PSNs discarded", qpn, psn, count)
     seen_naks = await env.read(REG_CNT_NAK_SEQ)
     seen_retx = await env.read(REG_CNT_RETX)
+    naks = env.model.counts["nak_seq"]
     if seen_naks != naks:
         env.checker.fault(f"CNT_NAK_SEQ reads {seen_naks}, {naks} sequence error NAKs were accepted")
     if seen_retx != discarded:
@@ -77,14 +79,7 @@ async def check_recovery(env):
 
 
 async def wait_quiet(env, cycles=600, budget=40000):
-    """Wait until the peer has nothing left to send and the record port has been idle a while."""
-    start = env.cycle()
-    while not env.peer.idle() or env.records.queue:
-        if env.cycle() - start > budget:
-            env.checker.fault(f"peer still busy after {budget} cycles")
-            raise AssertionError(env.checker.faults[0])
-        await ClockCycles(env.dut.clk, 50)
-    await ClockCycles(env.dut.clk, cycles)
+    await env.wait_quiet(cycles, budget)
 
 
 async def inject_nak(env, qpn, psn):
@@ -354,6 +349,109 @@ async def test_nak_ring_wrap(dut):
     await env.finish("nak_ring_wrap")
 
 
+@cocotb.test()
+async def test_repeated_naks(dut):
+    """Three losses inside one 30-packet Write and two in the Send after it, each answered by
+    its own NAK while the retransmissions of the earlier ones are still running."""
+    env = Env(dut, seed=907)
+    await env.start()
+    qpn = 75
+    await env.add_qp(qpn, pmtu=1)
+    await env.add_qp(76, pmtu=1)
+    await env.mark_setup_done()
+    base = env.qps[qpn].config.psn
+    lost = [psn_add(base, k) for k in (3, 4, 17, 29, 31)]
+    losses = set(lost)
+    deliver = env.peer.receive
+
+    def receive(number, packet):
+        if number == qpn and packet.psn in losses and packet.psn == env.peer.qps[number].epsn:
+            losses.discard(packet.psn)
+            return
+        deliver(number, packet)
+
+    env.peer.receive = receive
+    await env.post(qpn, env.write_wqe(30 * 256 - 3, pieces=5), ring=False)
+    await env.post(qpn, env.send_wqe(3 * 256, pieces=2), ring=False)
+    await env.post(qpn, env.send_wqe(10))
+    for _ in range(6):
+        await env.post(76, env.write_wqe(2500, pieces=2))
+    await env.wait_done(budget=100000)
+
+    restarts = [psn for psn, _ in env.model.qps[qpn].restarts]
+    if restarts != lost:
+        env.checker.fault(f"restarts at {[hex(p) for p in restarts]}, expected {[hex(p) for p in lost]}")
+    await check_recovery(env)
+    await env.finish("repeated_naks")
+
+
+@cocotb.test()
+async def test_duplicate_stale_acks(dut):
+    """A duplicate ACK, a stale ACK and an ACK after completion lie outside the window and are
+    dropped and counted. Only in-window ACKs complete the Write."""
+    env = Env(dut, seed=908)
+    await env.start()
+    qpn = 77
+    await env.add_qp(qpn, pmtu=1)
+    await env.mark_setup_done()
+    env.peer.faults.dead.add(qpn)
+    base = env.qps[qpn].config.psn
+    await env.post(qpn, env.write_wqe(8 * 256))
+    await env.wait_for(lambda: env.model.qps[qpn].sent_packets >= 8, "eight packets")
+
+    await env.send_record(qpn, psn_add(base, 3))
+    await env.send_record(qpn, psn_add(base, 3))
+    await env.send_record(qpn, psn_add(base, 1))
+    await ClockCycles(dut.clk, 500)
+    if env.qps[qpn].completed:
+        env.checker.fault("the Write completed before its last PSN was acknowledged")
+    await env.send_record(qpn, psn_add(base, 7))
+    await env.wait_done(budget=20000)
+    await env.send_record(qpn, psn_add(base, 7))
+    await env.send_record(qpn, psn_add(base, 0x800000))
+    await ClockCycles(dut.clk, 500)
+
+    seen = await env.check_counters(["ack_drop_window", "nak_seq"])
+    if seen.get("ack_drop_window") != 4:
+        env.checker.fault(f"CNT_ACK_DROP_WINDOW reads {seen.get('ack_drop_window')}, expected 4")
+    await env.finish("duplicate_stale_acks")
+
+
+@cocotb.test()
+async def test_doorbell_race_refetch(dut):
+    """A NAK rewinds a QP across the end of its 16-slot ring, and a doorbell that wraps the ring
+    again is written in the cycle after the NAK is accepted, while the rewound WQEs are fetched."""
+    env = Env(dut, seed=909)
+    await env.start()
+    qpn = 78
+    await env.add_qp(qpn, pmtu=1, ring_log_size=4, wqe_idx=0xFFF6)
+    await env.mark_setup_done()
+    base = env.qps[qpn].config.psn
+    lost = psn_add(base, 2 * 5 + 1)
+    env.peer.faults.drop_requests.add((qpn, lost))
+
+    accepted = Event()
+
+    def on_record(pending):
+        if pending.record.qpn == qpn and pending.record.syndrome == L.SYN_NAK_SEQ:
+            accepted.set()
+
+    env.records.listeners.append(on_record)
+    for _ in range(7):
+        await env.post(qpn, env.send_wqe(2 * 256 - 7, pieces=3))
+    await accepted.wait()
+    for _ in range(10):
+        await env.post(qpn, env.send_wqe(env.rng.randrange(1, 300)), ring=False)
+        await env.doorbell(qpn)
+    await env.wait_done(budget=80000)
+
+    restarts = [psn for psn, _ in env.model.qps[qpn].restarts]
+    if restarts != [lost]:
+        env.checker.fault(f"restarts at {[hex(p) for p in restarts]}, expected one at 0x{lost:06x}")
+    await check_recovery(env)
+    await env.finish("doorbell_race_refetch")
+
+
 # -----------------------------------------------------------------------------
 # Random loss
 # -----------------------------------------------------------------------------
@@ -445,3 +543,68 @@ async def test_random_loss(dut, seed):
     if link.lost and not naks:
         env.checker.fault(f"{link.lost} requests lost and no NAK accepted")
     await env.finish(f"random_loss_{seed}")
+
+
+RECOVERY_SEEDS = [41, 42, 43]
+FATAL_SYNDROMES = [L.SYN_NAK_ACCESS, L.SYN_NAK_INVALID, L.SYN_NAK_OP]
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=RECOVERY_SEEDS)
+async def test_random_recovery(dut, seed):
+    """Random traffic on eight QPs with request loss, RNR NAKs, a fatal NAK on one QP, a MODIFY to
+    ERROR on another and Read limits, on fixed seeds."""
+    rng = random.Random(seed * 7321)
+    timing = ReadTiming(
+        latency=rng.randrange(10, 150),
+        jitter=rng.randrange(0, 60),
+        reorder=rng.choice(["random", "none", "reverse"]),
+    )
+    env = Env(
+        dut,
+        seed=seed,
+        mac=rng.choice(["ready", "random"]),
+        timing=timing,
+        record_gap=rng.choice([0.0, 0.3]),
+        peer_delay=rng.randrange(20, 200),
+        coalesce=rng.choice([1, 4]),
+    )
+    await env.start()
+    await env.set_tick_prescale(16)
+    env.model.check_read_limit = True
+    link = LossyLink(env, rate=0.03, rng=random.Random(seed))
+
+    qpns = env.rng.sample(range(1024), 8)
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=env.rng.randrange(1, 4), ring_log_size=6, max_rd=env.rng.choice([0, 2, 4]))
+    await env.mark_setup_done()
+    fatal, modified = qpns[0], qpns[1]
+    for qpn in qpns[2:5]:
+        base = env.qps[qpn].config.psn
+        for _ in range(2):
+            env.peer.faults.nak[(qpn, psn_add(base, env.rng.randrange(3, 40)))] = L.SYN_RNR | env.rng.randrange(1, 6)
+    base = env.qps[fatal].config.psn
+    env.peer.faults.nak[(fatal, psn_add(base, env.rng.randrange(3, 20)))] = env.rng.choice(FATAL_SYNDROMES)
+
+    for qpn in qpns:
+        mtu = env.qps[qpn].config.mtu
+        for _ in range(14):
+            await env.post(qpn, random_wqe(env, mtu), ring=False)
+        await env.doorbell(qpn)
+    await env.wait_for(lambda: env.model.qps[modified].sent_packets >= 8, "traffic on the QP to modify",
+                       budget=100000, poll=50)
+    env.peer.hold()
+    await env.wait_for(lambda: not env.records.queue, "record port drained", budget=20000)
+    await ClockCycles(dut.clk, 200)
+    await env.modify_qp(modified, L.QPS_ERROR)
+    env.peer.release()
+    for qpn in (fatal, modified):
+        for _ in range(3):
+            await env.post(qpn, random_wqe(env, env.qps[qpn].config.mtu))
+    await env.wait_done(budget=600000)
+
+    env.log.info("seed %d: %d requests lost, %d request frames", seed, link.lost, env.request_frames)
+    await check_recovery(env)
+    await env.check_counters(["nak_rnr", "rnr_wait", "nak_access", "nak_invalid", "nak_op"])
+    await env.check_error_log()
+    await env.finish(f"random_recovery_{seed}")

@@ -81,12 +81,14 @@ def timeout_cycles(code):
 
 
 @cocotb.test()
-async def test_ack_timeout(dut):
+@cocotb.parametrize(start=[0x100, (1 << 24) - 2])
+async def test_ack_timeout(dut, start):
     """Every ACK of a three-packet Send is lost. The QP rewinds to its oldest unacknowledged PSN
-    once the timeout has passed, and the duplicates' ACKs complete it."""
+    once the timeout has passed, and the duplicates' ACKs complete it. The second case wraps the
+    PSN at 2^24 inside the retransmission."""
     env = await timed_env(dut, 1200)
     qpn = 90
-    await env.add_qp(qpn, pmtu=1, timeout=1, retry_cnt=3, psn=0x100)
+    await env.add_qp(qpn, pmtu=1, timeout=1, retry_cnt=3, psn=start)
     await env.add_qp(91, pmtu=1)
     await env.mark_setup_done()
     base = env.qps[qpn].config.psn
@@ -112,7 +114,7 @@ async def test_ack_timeout(dut):
     check_statuses(env, qpn, [(index, L.CST_SUCCESS)])
     await env.check_counters(["timeout", "retx", "ack_drop_window"])
     await env.check_interrupts(L.INT_TIMEOUT)
-    await env.finish("ack_timeout")
+    await env.finish(f"ack_timeout_{start:06x}")
 
 
 @cocotb.test()
@@ -306,6 +308,37 @@ async def test_rnr_delay(dut):
             env.checker.fault(f"code {code}: WQE {index} completed with {statuses}")
     await env.check_counters(["nak_rnr", "rnr_wait", "retx"])
     await env.finish("rnr_delay")
+
+
+@cocotb.test()
+async def test_rnr_many_waits(dut):
+    """Eight QPs wait out RNR delays while a ninth rings its doorbell. The waiting QPs hold no WQE
+    slots, so the ninth sends and completes while they wait (Design review results, C5)."""
+    env = await timed_env(dut, 1213)
+    waiting = list(range(130, 138))
+    for qpn in waiting:
+        await env.add_qp(qpn, pmtu=1)
+    await env.add_qp(140, pmtu=1, ring_log_size=7)
+    await env.mark_setup_done()
+    for qpn in waiting:
+        env.peer.faults.nak[(qpn, env.qps[qpn].config.psn)] = L.SYN_RNR | 9
+        for _ in range(6):
+            await env.post(qpn, env.send_wqe(64, inline=True), ring=False)
+        await env.doorbell(qpn)
+    await env.wait_for(lambda: all(env.model.qps[qpn].rnr_waits for qpn in waiting), "eight RNR NAKs")
+    started = env.cycle()
+    for _ in range(40):
+        await env.post(140, env.send_wqe(300, pieces=2), ring=False)
+    await env.doorbell(140)
+    await env.wait_for(lambda: env.qps[140].completed == 40, "the ninth QP's completions", budget=100000)
+    took = env.cycle() - started
+    delay = env.model.rnr_cycles(9)
+    env.log.info("the ninth QP finished 40 Sends in %d cycles, RNR delay %d cycles", took, delay)
+    if took >= delay:
+        env.checker.fault(f"the ninth QP took {took} cycles, longer than the {delay}-cycle RNR delay")
+    await env.wait_done(budget=200000)
+    await env.check_counters(["nak_rnr", "rnr_wait"])
+    await env.finish("rnr_many_waits")
 
 
 @cocotb.test()
