@@ -312,6 +312,7 @@ class QpModel:
     timeouts: list = field(default_factory=list)     # (wire cycle, PSN)
     rnr_waits: list = field(default_factory=list)    # (accept cycle, PSN, timer code)
     read_requests: list = field(default_factory=list)  # (first PSN, last PSN) on the wire
+    copies: list = field(default_factory=list)         # PSNs of sequence error NAK copies dropped
     most_reads: int = 0
 
 
@@ -675,6 +676,7 @@ class RequesterModel:
             return self._rnr(qp, psn, record.syndrome, cycle)
         if record.syndrome == SYN_SEQ:
             if qp.copy_psn == psn:
+                qp.copies.append(psn)
                 return "copy"
             self._acknowledge(qp, psn, cycle, reload=False)
             self.counts["nak_seq"] += 1
@@ -763,7 +765,10 @@ class RequesterModel:
         qp.timeouts.append((cycle, qp.una))
         self.counts["timeout"] += 1
         self.interrupts |= INT_TIMEOUT
-        if cycle is not None and cycle < qp.timer_floor:
+        if qp.copies and qp.copies[-1] == qp.una:
+            faults.append(f"QP {qpn}: restart at 0x{qp.una:06x} follows a copy of a sequence error NAK, "
+                          "which must be dropped")
+        elif cycle is not None and cycle < qp.timer_floor:
             faults.append(f"QP {qpn}: timeout restart at 0x{qp.una:06x} in cycle {cycle}, "
                           f"the ACK timer expires no earlier than cycle {qp.timer_floor}")
         qp.timer_floor = max(qp.timer_floor, cycle or 0) + self.timeout_cycles(qp)
