@@ -645,8 +645,7 @@ class RequesterModel:
         live = self._live(qp)
         if qp.replay and not before(psn, live):
             if is_read_rsp:
-                self.counts["ack_drop_window"] += 1
-                return "drop_window"
+                return "drop_live"
             if is_nak and record.syndrome == SYN_SEQ:
                 self._acknowledge(qp, live, cycle, reload=False)
                 self.counts["nak_seq"] += 1

@@ -632,3 +632,31 @@ async def test_stale_responses_one_retry(dut):
     await env.check_counters(["nak_seq"])
     await env.finish("stale_responses_one_retry")
 
+
+
+@cocotb.test()
+async def test_stale_after_timeout(dut):
+    """retry_cnt 1. After a timeout replays a Read, a stale response from the first transmission
+    passes the expected one and must be ignored, so the single retry is enough (protocol models,
+    ignoring after a timeout rewind)."""
+    env = await timed_env(dut, 1236)
+    qpn = 115
+    await env.add_qp(qpn, pmtu=1, timeout=2, retry_cnt=1)
+    await env.mark_setup_done()
+    manual(env, qpn)
+    base = env.qps[qpn].config.psn
+    read = await env.post(qpn, env.read_wqe(4 * 256))
+    send = await env.post(qpn, env.send_wqe(50))
+    await wait_sent(env, qpn, psn_add(base, 4))
+    await wait_sent(env, qpn, base, times=2, budget=20 * timeout_cycles(2))
+
+    await env.send_record(qpn, psn_add(base, 2), L.SYN_ACK, L.REC_READ_RSP, OP_READ_RSP_ONLY)
+    await wait_sent(env, qpn, psn_add(base, 4), times=2)
+    for offset in range(4):
+        await env.send_record(qpn, psn_add(base, offset), L.SYN_ACK, L.REC_READ_RSP, OP_READ_RSP_ONLY)
+    await env.send_record(qpn, psn_add(base, 4))
+    await env.wait_done(budget=20000)
+
+    check_statuses(env, qpn, [(read, L.CST_SUCCESS), (send, L.CST_SUCCESS)])
+    await env.check_counters(["timeout", "nak_seq"])
+    await env.finish("stale_after_timeout")
