@@ -371,8 +371,11 @@ async def test_reset_doorbell_first_cycle(dut):
     async def command_then_doorbell(command, state, pi):
         env.recovery_events += 1
         await env.write(L.REG_INT_STATUS, L.INT_ALL)
+
+        # the edge is awaited from before the command write, which a short command can outrun
+        done = cocotb.start_soon(with_timeout(RisingEdge(dut.irq), 5000 * CLOCK_PS, "ps"))
         await env.write(L.REG_QP_CMD, qpn | (command << 16) | (state << 24))
-        await with_timeout(RisingEdge(dut.irq), 5000 * CLOCK_PS, "ps")
+        await done
         await env.write(L.REG_DOORBELL, (qpn << 16) | pi)
 
     for _ in range(4):

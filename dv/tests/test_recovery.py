@@ -553,7 +553,7 @@ FATAL_SYNDROMES = [L.SYN_NAK_ACCESS, L.SYN_NAK_INVALID, L.SYN_NAK_OP]
 @cocotb.parametrize(seed=RECOVERY_SEEDS)
 async def test_random_recovery(dut, seed):
     """Random traffic on eight QPs with request loss, RNR NAKs, a fatal NAK on one QP, a MODIFY to
-    ERROR on another and Read limits, on fixed seeds."""
+    ERROR on another, a payload read error on a third and Read limits, on fixed seeds."""
     rng = random.Random(seed * 7321)
     timing = ReadTiming(
         latency=rng.randrange(10, 150),
@@ -585,6 +585,12 @@ async def test_random_recovery(dut, seed):
             env.peer.faults.nak[(qpn, psn_add(base, env.rng.randrange(3, 40)))] = L.SYN_RNR | env.rng.randrange(1, 6)
     base = env.qps[fatal].config.psn
     env.peer.faults.nak[(fatal, psn_add(base, env.rng.randrange(3, 20)))] = env.rng.choice(FATAL_SYNDROMES)
+
+    # the first WQE of one QP reads from a failing buffer, so no record of it can race the error
+    failing = qpns[5]
+    bad = env.buffer(400, offset=env.rng.randrange(64))
+    index = await env.post(failing, env.send_wqe(400, sges=[bad]), ring=False)
+    env.fail_payload(failing, index, bad, env.qps[failing].config.psn)
 
     for qpn in qpns:
         mtu = env.qps[qpn].config.mtu

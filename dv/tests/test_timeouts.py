@@ -280,8 +280,10 @@ async def test_rnr_delay(dut):
 
     for code in (1, 4, 6):
         psn = env.model.qps[qpn].next_psn
+        waits = len(env.model.qps[qpn].rnr_waits)
         env.peer.faults.nak[(qpn, psn)] = L.SYN_RNR | code
         index = await env.post(qpn, env.send_wqe(300))
+        await env.wait_for(lambda: len(env.model.qps[qpn].rnr_waits) > waits, f"RNR NAK with code {code}")
         for _ in range(12):
             await env.post(101, env.send_wqe(700, pieces=2), ring=False)
         await env.doorbell(101)
