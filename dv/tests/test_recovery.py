@@ -452,6 +452,44 @@ async def test_doorbell_race_refetch(dut):
     await env.finish("doorbell_race_refetch")
 
 
+@cocotb.test()
+async def test_nak_beside_releases(dut):
+    """NAKs on a QP of one-packet Sends while eight other QPs also end a WQE with every packet, so
+    each flush meets other QPs' releases on the way to the prefetch unit (protocol models, hold
+    released after the flush)."""
+    env = Env(dut, seed=910, peer_delay=30)
+    await env.start()
+    target = 90
+    others = range(91, 99)
+    for qpn in [target, *others]:
+        await env.add_qp(qpn, pmtu=1, ring_log_size=5)
+    await env.mark_setup_done()
+    base = env.qps[target].config.psn
+    lost = [psn_add(base, k) for k in (4, 9, 15)]
+    losses = set(lost)
+    deliver = env.peer.receive
+
+    def receive(number, packet):
+        if number == target and packet.psn in losses and packet.psn == env.peer.qps[number].epsn:
+            losses.discard(packet.psn)
+            return
+        deliver(number, packet)
+
+    env.peer.receive = receive
+    for _ in range(24):
+        for qpn in [target, *others]:
+            await env.post(qpn, env.send_wqe(env.rng.randrange(1, 33), inline=True), ring=False)
+    for qpn in [target, *others]:
+        await env.doorbell(qpn)
+    await env.wait_done(budget=100000)
+
+    restarts = [psn for psn, _ in env.model.qps[target].restarts]
+    if restarts != lost:
+        env.checker.fault(f"restarts at {[hex(p) for p in restarts]}, expected {[hex(p) for p in lost]}")
+    await check_recovery(env)
+    await env.finish("nak_beside_releases")
+
+
 # -----------------------------------------------------------------------------
 # Random loss
 # -----------------------------------------------------------------------------
