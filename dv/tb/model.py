@@ -378,12 +378,12 @@ class RequesterModel:
         kind = {WQE_WRITE: "write", WQE_READ: "read"}.get(wqe.opcode, "send")
         qp = self.qps[qpn]
         posted = PostedWqe(index=index, wqe=wqe, payload=payload, kind=kind)
-        if qp.state == QPS_ERROR:
-            qp.order.append(posted)
-            self.expected_completions[qpn].append(self._cqe(qpn, posted, CST_FLUSHED))
-            return
         qp.posted.append(posted)
         qp.order.append(posted)
+
+        # a doorbell that reaches the block before its error move may still send, as a straggler
+        if qp.state == QPS_ERROR:
+            self.expected_completions[qpn].append(self._cqe(qpn, posted, CST_FLUSHED))
 
     def completed(self, qpn, index):
         qp = self.qps.get(qpn)
