@@ -91,40 +91,94 @@ The directed tests and what each covers are listed in the following table. Tests
 backpressure on the MAC, random host read latency and reordering, write response delay and record port
 backpressure.
 
-4. Planned recovery tests
-=========================
+4. Recovery, system and register tests
+======================================
 
-The recovery cases below are part of the plan and wait for the recovery steps that are not built yet (the
-interface specification, section 10.1). The counterexamples of the protocol models (Protocol models of
-go-back-N recovery, section 4) join this list as top-level tests when those steps are built.
+The recovery tests drive faults from the remote peer model (lost packets, lost ACKs, NAKs of every kind, RNR
+NAKs, duplicate and stale records), from host memory (payload read errors) and from software (MODIFY to ERROR
+or RESET). The model predicts the wire sequence, completions, counters and error log. The tests and what each
+covers are listed in the following table. Tests that wait on a step not yet built are listed in
+``dv/known_issues.txt``.
 
-+------------------------------------------------------------+----------------------------------------------+
-| Case                                                       | Expected                                     |
-+============================================================+==============================================+
-| NAK inside a 1 MB Write on one QP while 200 others stream  | wire PSNs restart exactly at the NAKed PSN,  |
-| (a 16 KB Write beside 8 streaming QPs runs in              | payload re-read, one completion per WQE      |
-| ``tests/test_recovery``)                                   |                                              |
-+------------------------------------------------------------+----------------------------------------------+
-| lost Read response (a NAK inside a Read runs in            | Read reissued from the missing PSN with the  |
-| ``tests/test_recovery``)                                   | address and length adjusted                  |
-+------------------------------------------------------------+----------------------------------------------+
-| one lost response inside a long Read with stale responses  | exactly one retry spent                      |
-| still arriving                                             |                                              |
-+------------------------------------------------------------+----------------------------------------------+
-| QP forced to error mid-message, WQEs posted before and     | acknowledged WQEs SUCCESS, cause WQE its     |
-| after                                                      | status, the rest FLUSHED, each exactly once  |
-+------------------------------------------------------------+----------------------------------------------+
-| lost ACKs ending in a timeout, retry exhaustion            | rewind to the oldest unacknowledged PSN,     |
-|                                                            | then RETRY_EXCEEDED                          |
-+------------------------------------------------------------+----------------------------------------------+
-| RNR NAK with its delay measured, eight QPs in RNR waits    | delay per the RNR timer table, other QPs     |
-| while a ninth rings                                        | keep sending                                 |
-+------------------------------------------------------------+----------------------------------------------+
-| 17 Reads of 64 KB against a limit of 16                    | at most ``max_rd`` Read requests outstanding |
-+------------------------------------------------------------+----------------------------------------------+
-| payload read error on the second of three WQEs             | the second completes LOCAL_ACCESS_ERROR      |
-+------------------------------------------------------------+----------------------------------------------+
-| repeated error and reset of busy QPs, then full traffic    | CREDIT_FREE returns to 4,096 when idle       |
-+------------------------------------------------------------+----------------------------------------------+
-| QP reset with a doorbell in the first cycle after it       | the doorbell is handled                      |
-+------------------------------------------------------------+----------------------------------------------+
++--------------------------------------------------------+--------------------------------------------------+
+| Test                                                   | Covers                                           |
++========================================================+==================================================+
+| ``tests/test_recovery::test_nak_in_write``,            | sequence error NAK inside Writes and Reads, a    |
+| ``test_nak_in_read``, ``test_nak_psn_wrap``,           | 16 KB Write beside streaming QPs, PSN wrap, SGE  |
+| ``test_nak_zero_length``, ``test_nak_sge_boundaries``, | boundaries, a zero-length Send resent, a         |
+| ``test_nak_ring_wrap``, ``test_doorbell_race_refetch`` | doorbell racing ring wrap during a refetch       |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery::test_repeated_naks``,           | repeated NAKs, duplicate and stale ACKs, NAKs    |
+| ``test_duplicate_stale_acks``,                         | beside other QPs' WQE releases                   |
+| ``test_nak_beside_releases``                           |                                                  |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery::test_random_loss``,             | random loss, NAKs, RNR NAKs, fatal NAKs, payload |
+| ``test_random_recovery``                               | read errors and MODIFY to ERROR on fixed seeds,  |
+|                                                        | with the three invariants                        |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_errors::test_fatal_nak_mid_message``      | remote access, invalid request and remote        |
+|                                                        | operational error NAKs mid-message, WQEs posted  |
+|                                                        | before and after, one completion each            |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_errors::test_modify_error_mid_message``,  | MODIFY to ERROR mid-message and during a NAK     |
+| ``test_modify_error_during_rewind``                    | rewind                                           |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_errors::test_payload_read_error``         | read error on the second of three WQEs           |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_errors::test_cq_full_during_recovery``    | a NAK waiting behind a full CQ                   |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_errors::test_error_reset_busy_qps``,      | repeated error and reset of busy QPs, credits    |
+| ``test_reset_doorbell_first_cycle``,                   | back to 4,096, a doorbell in the first cycle     |
+| ``test_error_log_overrun``                             | after a reset, error log overrun                 |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_timeouts::test_ack_timeout``,             | lost ACKs ending in a timeout, a lost            |
+| ``test_lost_retransmission``,                          | retransmission, retry exhaustion by timeouts and |
+| ``test_retry_exhausted_timeouts``,                     | by NAKs, retry count reload, copies of a         |
+| ``test_retry_exhausted_naks``, ``test_retry_reload``,  | sequence NAK dropped                             |
+| ``test_nak_copy_dropped``                              |                                                  |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_timeouts::test_rnr_delay``,               | RNR delay against the timer table, many QPs in   |
+| ``test_rnr_many_waits``, ``test_rnr_exhausted``,       | RNR waits, RNR retry exhaustion, MODIFY to ERROR |
+| ``test_rnr_then_modify_error``                         | during an RNR wait                               |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_timeouts::test_max_rd``,                  | the Read limit, credit exhaustion with long      |
+| ``test_credit_exhaustion_reads_nak``                   | Reads and a NAK on another message               |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_timeouts::test_replay_clamp``,            | the replay rules and the protocol models'        |
+| ``test_replay_window``,                                | counterexamples: clamp at the live PSN, window   |
+| ``test_replay_read_one_response``,                     | to the horizon, one-response Reads, implied      |
+| ``test_implied_on_ack``, ``test_implied_on_nak``,      | sequence errors on ACKs and NAKs, one retry for  |
+| ``test_stale_responses_one_retry``,                    | one lost response                                |
+| ``test_stale_after_timeout``                           |                                                  |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_scenario::test_nak_in_long_write``        | a NAK inside a long Write on one QP while about  |
+|                                                        | 190 others stream, shares reported (1 MB with    |
+|                                                        | ``--full``)                                      |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_small::test_small_message_rate``          | zero-length and 64-byte Sends on 16 QPs, every   |
+|                                                        | packet acknowledged, record port rate            |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
+|                                                        | PSLVERR, interrupts, counters, error log, the    |
+|                                                        | first access after reset                         |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_reset::*``                                | ports in reset, block reset in mid-traffic, an   |
+|                                                        | APB access and a record in the first cycle after |
+|                                                        | reset, QP WRITE and RESET with a doorbell in the |
+|                                                        | first cycle after                                |
++--------------------------------------------------------+--------------------------------------------------+
+
+5. Formal proofs and coverage
+=============================
+
+``make formal`` proves properties of small instances with SymbiYosys and runs the same properties as
+concurrent assertions in the simulator under random stimulus. ``make coverage`` runs every test with line and
+branch coverage and compares the merged figures with the 90% goal, less the points listed with a reason in
+``dv/coverage_exclusions.txt``. The proofs are listed in the following table.
+
++-----------------------------+-------------------------------------------------------+-------------------+
+| Proof                       | Property                                              | Mode              |
++=============================+=======================================================+===================+
+| ``lyr_fifo_order``          | a FIFO of depth 3 and 4 followed by a skid buffer     | unbounded (PDR)   |
+|                             | delivers every transfer once, in order, with its data |                   |
++-----------------------------+-------------------------------------------------------+-------------------+
