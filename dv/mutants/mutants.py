@@ -197,18 +197,22 @@ def default_test(unit):
 def draw(count, seed):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     control = []
     data = []
     for unit in UNITS:
         for path in unit_files(unit):
             rel = str(path.relative_to(REPO))
             for number, text in candidate_lines(path):
-                if (rel, str(number)) in taken:
+                if (rel, str(number)) in taken or (rel, text.strip()) in taken_text:
                     continue
                 key = f"{unit}\t{rel}\t{number}"
                 (control if CONTROL_WORDS.search(text.split("//")[0]) else data).append(key)
-    picked = [(key, "control") for key in shuf(control, count // 2, seed)]
-    picked += [(key, "data") for key in shuf(data, count - count // 2, seed + 1)]
+    # Half of the whole table is control logic, so a later draw makes up the class that left.
+    have_control = sum(row["class"] == "control" for row in rows)
+    control_count = min(count, max(0, (len(rows) + count) // 2 - have_control))
+    picked = [(key, "control") for key in shuf(control, control_count, seed)] if control_count else []
+    picked += [(key, "data") for key in shuf(data, count - control_count, seed + 1)]
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for index, (key, kind) in enumerate(picked):
         unit, rel, number = key.split("\t")
