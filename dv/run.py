@@ -173,7 +173,7 @@ def unit_target(name):
         sources=list(settings["SOURCES"]),
         parameters=dict(settings.get("PARAMETERS", {})),
         defines=dict(settings.get("DEFINES", {})),
-        modules=[path],
+        modules=[path] + sorted(path.parent.glob(f"test_{name}_*.py")),
         build_dir=BUILD / f"unit_{name}",
     )
 
@@ -248,7 +248,9 @@ def build_job(target, options):
 def test_job(target, module_path, options):
     started = time.monotonic()
     module = module_path.stem
-    test_dir = target.build_dir if target.kind == "unit" else target.build_dir / module
+    test_dir = target.build_dir / module
+    if target.kind == "unit" and module == f"test_{target.name}":
+        test_dir = target.build_dir
     test_dir.mkdir(parents=True, exist_ok=True)
     sys.path[:] = [str(module_path.parent), str(DV)] + [
         entry for entry in sys.path if not entry.startswith(str(DV))
@@ -370,6 +372,18 @@ def parse_results(results, prefix, module_path, wanted):
 # -----------------------------------------------------------------------------
 # Scheduling
 # -----------------------------------------------------------------------------
+
+
+def select_modules(targets, testcase):
+    # A module without any of the named tests would report no results and fail
+    names = [name.strip() for name in testcase.split(",") if name.strip()]
+    for target in targets:
+        chosen = [
+            path for path in target.modules
+            if any(test.endswith(name) for test in declared_tests(path) for name in names)
+        ]
+        if chosen:
+            target.modules = chosen
 
 
 def run_targets(targets, options):
@@ -514,6 +528,8 @@ def main():
         "coverage": arguments.coverage,
         "full": arguments.full,
     }
+    if arguments.testcase:
+        select_modules(targets, arguments.testcase)
     outcomes = run_targets(targets, options)
     if not outcomes:
         print("no test ran")
