@@ -14,6 +14,7 @@ LINT_DIR     := $(BUILD_DIR)/lint
 ELAB_DIR     := $(BUILD_DIR)/elab
 
 PYTHON       ?= python3
+MUTANT_JOBS  ?= 3
 VERILATOR    ?= verilator
 SLANG        ?= slang
 
@@ -95,7 +96,7 @@ test:
 
 # deliberate test bugs of the units listed in dv/mutants/enabled.txt
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run
+	$(PYTHON) dv/mutants/mutants.py run -j $(MUTANT_JOBS)
 
 # outside CI
 model:

@@ -162,8 +162,9 @@ def shuf(items, count, seed):
 HEADER = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 PREAMBLE = (
     "# Deliberate test bugs (mutants). Each row is a one-line fault that is applied to a copy of the RTL,\n"
-    "# never to the product, and must be caught by the test named in its last column. An equivalent\n"
-    "# mutant names its eqy proof there instead, and a waived one names waived, with its reason in waivers.txt.\n"
+    "# never to the product, and must be caught by the test named in its last column: a unit or top-level\n"
+    "# test module, then after a double colon the tests of it that run. An equivalent mutant names its eqy\n"
+    "# proof there instead, and a waived one names waived, with its reason in waivers.txt.\n"
 )
 
 
@@ -304,6 +305,13 @@ def read_waivers():
     return waivers
 
 
+def test_spec(test):
+    # unit:NAME or top:MODULE, then ::TEST,TEST for the narrowest tests that kill the row
+    kind, _, rest = test.partition(":")
+    name, _, tests = rest.partition("::")
+    return kind, name, tests
+
+
 def unwatched_tests(path):
     # A test without a timeout runs a hung mutant into the wall-clock limit, where it is no kill.
     names = []
@@ -319,15 +327,32 @@ def unwatched_tests(path):
     return names
 
 
+def simulator_environment():
+    # Mutant builds differ from each other in one module, so a compiler cache saves most of each.
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment.update(
+            OBJCACHE="ccache",
+            CCACHE_DIR=str(BUILD / "ccache"),
+            CCACHE_BASEDIR=str(BUILD),
+            CCACHE_NOHASHDIR="1",
+            CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        )
+    return environment
+
+
 def run_test(row, root):
-    kind, _, name = row["test"].partition(":")
+    kind, name, tests = test_spec(row["test"])
     if kind == "unit":
-        unwatched = unwatched_tests(root / "dv" / "unit" / name / f"test_{name}.py")
-        if unwatched:
-            return f"no timeout on {', '.join(unwatched)}"
-    command = [sys.executable, str(root / "dv" / "run.py"), "--timeout", str(SIM_LIMIT), kind]
+        folder = root / "dv" / "unit" / name
+        for path in [folder / f"test_{name}.py"] + sorted(folder.glob(f"test_{name}_*.py")):
+            unwatched = unwatched_tests(path)
+            if unwatched:
+                return f"no timeout on {', '.join(unwatched)}"
+    command = [sys.executable, str(root / "dv" / "run.py"), "--timeout", str(SIM_LIMIT), "-j", "1", kind]
     command += [name] if name else []
-    result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+    command += ["-k", tests] if tests else []
+    result = subprocess.run(command, cwd=root, capture_output=True, text=True, env=simulator_environment())
     log = result.stdout + result.stderr
     (root / "run.log").write_text(log)
     if re.search(r"^FAIL  \S+ build:", log, re.MULTILINE):
@@ -382,9 +407,31 @@ def run_one(row):
 
 def run_control(test):
     # A kill counts only where the same test passes on an unmutated copy.
-    root = BUILD / f"control_{test.replace(':', '_')}"
+    kind, name, _ = test_spec(test)
+    root = BUILD / f"control_{kind}_{name}"
     copy_sources(root, gold=False)
     return run_test({"test": test}, root)
+
+
+def control_tests(rows):
+    # One control per unit or top-level module runs every test that its rows name.
+    named = {}
+    for row in rows:
+        kind, name, tests = test_spec(row["test"])
+        if kind not in ("unit", "top"):
+            continue
+        key = f"{kind}:{name}"
+        wanted = named.setdefault(key, set())
+        if wanted is not None and tests:
+            wanted.update(test.strip() for test in tests.split(",") if test.strip())
+        else:
+            named[key] = None
+    return {key: key + ("::" + ",".join(sorted(tests)) if tests else "") for key, tests in named.items()}
+
+
+def control_key(row):
+    kind, name, _ = test_spec(row["test"])
+    return f"{kind}:{name}"
 
 
 PASSING = ("killed", "proved", "waived")
@@ -402,19 +449,19 @@ def run(ids, jobs):
         print(f"error: {len(waived)} mutants waived, at most {MAX_WAIVERS} are allowed")
         return 1
     failures = 0
-    tests = sorted({row["test"] for row in selected if row["test"].startswith(("unit:", "top:"))})
+    controls = control_tests(selected)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # Proofs take longest and need no control, so they start first.
         pending = {
-            row["id"]: pool.submit(run_one, row) for row in selected if row["test"] not in tests
+            row["id"]: pool.submit(run_one, row) for row in selected if control_key(row) not in controls
         }
         broken = set()
-        for test, outcome in zip(tests, pool.map(run_control, tests)):
-            print(f"control  {test:32s} {'passes' if outcome == 'survived' else outcome}", flush=True)
+        for key, outcome in zip(controls, pool.map(run_control, controls.values())):
+            print(f"control  {controls[key]:48s} {'passes' if outcome == 'survived' else outcome}", flush=True)
             if outcome != "survived":
-                broken.add(test)
+                broken.add(key)
         for row in selected:
-            if row["id"] not in pending and row["test"] not in broken:
+            if row["id"] not in pending and control_key(row) not in broken:
                 pending[row["id"]] = pool.submit(run_one, row)
         for row in selected:
             future = pending.get(row["id"])
@@ -434,7 +481,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=20261220)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
-    run_parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("-j", "--jobs", type=int, default=3)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
