@@ -3,7 +3,7 @@
 # =============================================================================
 
 # The mutant runner places the original RTL in gold/ and the mutated copy in rtl/.
-# Only register outputs and ports are matched, which keeps the partitions few.
+# Only register outputs and ports are matched, and each is proved in one partition.
 
 [gold]
 read_slang -D SYNTHESIS --top lyr_regs gold/lyr_pkg.sv gold/lyr_regs_pkg.sv gold/lyr_fifo.sv gold/lyr_regs_qpcmd.sv gold/lyr_regs_stats.sv gold/lyr_regs.sv
@@ -20,6 +20,9 @@ memory_map
 opt_clean
 select -set regs t:$*dff* %x:+[Q] t:$*dff* %d
 rename -hide w:* @regs x:* %u %d
+
+[collect *]
+join *
 
 [strategy sat]
 use sat
