@@ -24,7 +24,7 @@ BUILD = REPO / "build" / "mutants"
 # before this, so reaching it is reported as hung and counts as a survivor, never a kill.
 SIM_LIMIT = 1200
 PROOF_LIMIT = 3600
-PROOF_JOBS = 2
+PROOF_JOBS = 1
 MAX_WAIVERS = 2
 HUNG = re.compile(r"simulator exit code (137|-9)\b")
 
@@ -451,21 +451,26 @@ def run(ids, jobs):
     failures = 0
     controls = control_tests(selected)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        # Proofs take longest and need no control, so they start first.
+        # Proofs take longest and need no control, so they start first. A row does not wait for its
+        # control, whose result is applied when the row is reported.
         pending = {
             row["id"]: pool.submit(run_one, row) for row in selected if control_key(row) not in controls
         }
+        control_runs = {key: pool.submit(run_control, test) for key, test in controls.items()}
+        for row in selected:
+            if row["id"] not in pending:
+                pending[row["id"]] = pool.submit(run_one, row)
+
         broken = set()
-        for key, outcome in zip(controls, pool.map(run_control, controls.values())):
+        for key, future in control_runs.items():
+            outcome = future.result()
             print(f"control  {controls[key]:48s} {'passes' if outcome == 'survived' else outcome}", flush=True)
             if outcome != "survived":
                 broken.add(key)
         for row in selected:
-            if row["id"] not in pending and control_key(row) not in broken:
-                pending[row["id"]] = pool.submit(run_one, row)
-        for row in selected:
-            future = pending.get(row["id"])
-            outcome = future.result() if future else "test fails without the mutant"
+            outcome = pending[row["id"]].result()
+            if control_key(row) in broken:
+                outcome = "test fails without the mutant"
             print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome}", flush=True)
             if not outcome.startswith(PASSING):
                 failures += 1

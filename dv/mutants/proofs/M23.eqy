@@ -24,6 +24,8 @@ rename -hide w:* @regs x:* %u %d
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
+# The CQ tables make large partitions, which this solver takes in seconds.
+[strategy sby]
+use sby
+depth 1
+engine smtbmc bitwuzla
