@@ -402,6 +402,10 @@ def run_one(row):
     if line is None:
         return "line gone"
     outcome = run_proof(row, root) if kind == "eqy" else run_test(row, root)
+
+    # A killed row keeps its log, but its simulator build is large and is not needed again
+    if outcome.startswith("killed"):
+        shutil.rmtree(root / "build", ignore_errors=True)
     return outcome if str(line) == row["line"] else f"{outcome} (at line {line})"
 
 
