@@ -3,7 +3,7 @@
 # =============================================================================
 
 # The mutant runner places the original RTL in gold/ and the mutated copy in rtl/.
-# Only register outputs and ports are matched, which keeps the partitions few.
+# Only register outputs and ports are matched, and each is proved in one partition.
 
 [gold]
 read_slang -D SYNTHESIS --top lyr_regs gold/lyr_pkg.sv gold/lyr_regs_pkg.sv gold/lyr_fifo.sv gold/lyr_regs_qpcmd.sv gold/lyr_regs_stats.sv gold/lyr_regs.sv
@@ -21,6 +21,11 @@ opt_clean
 select -set regs t:$*dff* %x:+[Q] t:$*dff* %d
 rename -hide w:* @regs x:* %u %d
 
-[strategy sat]
-use sat
-depth 5
+[collect *]
+join *
+
+# The CQ tables make large partitions, which this solver takes in seconds.
+[strategy sby]
+use sby
+depth 1
+engine smtbmc bitwuzla
