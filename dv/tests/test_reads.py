@@ -85,8 +85,9 @@ async def test_read_limited_credits(dut):
 
 @cocotb.test()
 async def test_lost_read_response(dut):
-    """Read PSNs 0 to 3 then a Write at PSN 4. Response 3 is never reported and the Write is
-    acknowledged: the Read must not complete as a success (and nothing after it may complete)."""
+    """Read PSNs 0 to 3 then a Write at PSN 4. Response 3 is lost once and the Write is acknowledged.
+    The ACK passes the missing response, so it is an implied sequence error: the Read is sent again
+    from PSN 3, and the Read and the Write each complete once, after the response arrives."""
     env = Env(dut, seed=404)
     await env.start()
     await env.add_qp(2, pmtu=1, psn=100)
@@ -95,21 +96,11 @@ async def test_lost_read_response(dut):
     await env.post(2, env.read_wqe(4 * 256))
     await env.post(2, env.write_wqe(64))
     for _ in range(400):
-        if env.request_frames >= 2 and env.peer.idle():
+        if env.qps[2].completed >= 2 and env.peer.idle():
             break
         await ClockCycles(dut.clk, 50)
-    await ClockCycles(dut.clk, 4000)
-    state = env.qps[2]
-    if state.completed:
-        env.checker.fault(f"{state.completed} completions written although the Read's last response is missing")
-    if env.request_frames < 2:
-        env.checker.fault(f"only {env.request_frames} requests were sent")
-    expected = packet_count(4 * 256, 256)
-    env.log.info("Read of %d responses, %d reported; completions %d", expected, expected - 1, state.completed)
-
-    # what happens next is recovery, which is not checked here
-    env.model.expected_completions[2].clear()
-    for qp in env.qps.values():
-        qp.completed = qp.posted
-    env.expect_idle_credits = False
+    rewinds = env.model.qps[2].rewinds
+    if (psn_add(100, 3), "implied") not in rewinds:
+        env.checker.fault(f"no restart at the missing response PSN 0x{psn_add(100, 3):06x}, rewinds {rewinds}")
+    env.log.info("rewinds %s, completions %d", rewinds, env.qps[2].completed)
     await env.finish("lost_read_response")
