@@ -37,6 +37,8 @@ rtl/lyr_closer_fifo.sv
 rtl/lyr_icrc_closer.sv
 rtl/lyr_rtx_timer.sv
 rtl/lyr_rtx_walk.sv
+rtl/lyr_rtx_select.sv
+rtl/lyr_rtx_recover.sv
 rtl/lyr_rtx.sv
 rtl/lyr_cmpl_writer.sv
 rtl/lyr_rec_demux.sv

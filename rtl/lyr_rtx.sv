@@ -87,8 +87,6 @@ module lyr_rtx
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
   localparam int EVENT_W = 32;
-  localparam logic [7:0] SYN_NAK_SEQ = 8'h60;
-
 
   // ===========================================================================
   // Table layouts
@@ -129,92 +127,6 @@ module lyr_rtx
     logic [CQN_W-1:0]   cqn;
     logic [2:0]         state;
   } qp_row_t;
-
-  // ===========================================================================
-  // Input queues
-  // ===========================================================================
-
-  logic                                 ready_en;
-
-  logic                                 iss_push;
-  logic                                 iss_in_ready;
-  logic                                 iss_head_valid;
-  issue_rec_t                           iss_head;
-  logic                                 iss_pop;
-
-  logic                                 ack_push;
-  logic                                 ack_in_ready;
-  logic                                 ack_head_valid;
-  ack_rec_t                             ack_head;
-  logic                                 ack_pop;
-
-  logic                                 cfg_push;
-  logic                                 cfg_in_ready;
-  logic                                 cfg_head_valid;
-  rtx_cfg_t                             cfg_head;
-  logic                                 cfg_pop;
-
-  logic       [$clog2(ISS_DEPTH+1)-1:0] iss_count_unused;
-  logic       [$clog2(ACK_DEPTH+1)-1:0] ack_count_unused;
-  logic       [$clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_en <= 1'b0;
-    else ready_en <= 1'b1;
-  end
-
-  assign iss_ready     = iss_in_ready && ready_en;
-  assign ack_ready     = ack_in_ready && ready_en;
-  assign rtx_cfg_ready = cfg_in_ready && ready_en;
-  assign iss_push      = iss_valid && iss_ready;
-  assign ack_push      = ack_valid && ack_ready;
-  assign cfg_push      = rtx_cfg_valid && rtx_cfg_ready;
-  assign rd_err_ready  = ready_en;
-
-  lyr_fifo #(
-      .T    (issue_rec_t),
-      .DEPTH(ISS_DEPTH)
-  ) u_iss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (iss_push),
-      .in_data  (iss),
-      .in_ready (iss_in_ready),
-      .out_valid(iss_head_valid),
-      .out_data (iss_head),
-      .out_ready(iss_pop),
-      .count    (iss_count_unused)
-  );
-
-  lyr_fifo #(
-      .T    (ack_rec_t),
-      .DEPTH(ACK_DEPTH)
-  ) u_ack_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ack_push),
-      .in_data  (ack),
-      .in_ready (ack_in_ready),
-      .out_valid(ack_head_valid),
-      .out_data (ack_head),
-      .out_ready(ack_pop),
-      .count    (ack_count_unused)
-  );
-
-  lyr_fifo #(
-      .T    (rtx_cfg_t),
-      .DEPTH(CFG_DEPTH)
-  ) u_cfg_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cfg_push),
-      .in_data  (rtx_cfg),
-      .in_ready (cfg_in_ready),
-      .out_valid(cfg_head_valid),
-      .out_data (cfg_head),
-      .out_ready(cfg_pop),
-      .count    (cfg_count_unused)
-  );
 
   // ===========================================================================
   // Memories
@@ -300,132 +212,79 @@ module lyr_rtx
     JOB_NAK
   } job_e;
 
-  typedef enum logic [1:0] {
-    HOLD_NONE,
-    HOLD_WAIT,
-    HOLD_HELD
-  } hold_state_e;
-
-  state_e                state;
-  job_e                  job;
-  logic    [  QPN_W-1:0] row_key;
-  qp_row_t               row_update;
-  qp_row_t               row_finish;
-  logic                  list_was_empty;
-  logic                  walk_drop;
-  logic                  window_hit;
-  logic    [ NUM_QP-1:0] known;
-  logic                  known_q;
-  qp_row_t               row_q;
-  logic    [  PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
-  logic    [  PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
+  state_e                   state;
+  job_e                     job;
+  logic       [  QPN_W-1:0] row_key;
+  qp_row_t                  row_update;
+  qp_row_t                  row_finish;
+  logic                     list_was_empty;
+  logic                     walk_drop;
+  logic                     window_hit;
+  logic       [ NUM_QP-1:0] known;
+  logic                     known_q;
+  qp_row_t                  row_q;
+  logic       [  PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
+  logic       [  PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
 
   // free list, threaded through the link RAM
-  logic    [  PTR_W-1:0] free_head;
-  logic    [  CNT_W-1:0] free_len;
-  logic    [  CNT_W-1:0] fresh;  // entries never handed out yet
-  logic    [  PTR_W-1:0] alloc_next;
-  logic    [  PTR_W-1:0] alloc_ptr;
-  logic                  alloc_popped;
-  logic                  entry_avail;
+  logic       [  PTR_W-1:0] free_head;
+  logic       [  CNT_W-1:0] free_len;
+  logic       [  CNT_W-1:0] fresh;  // entries never handed out yet
+  logic       [  PTR_W-1:0] alloc_next;
+  logic       [  PTR_W-1:0] alloc_ptr;
+  logic                     alloc_popped;
+  logic                     entry_avail;
 
   // acknowledgement window, relative to the oldest unacknowledged PSN
-  logic    [  PSN_W-1:0] rel_psn;
-  logic    [  PSN_W-1:0] rel_psn_plus;
-  logic    [  PSN_W-1:0] rel_span;
-  logic    [  PSN_W-1:0] una_minus_one;
+  logic       [  PSN_W-1:0] rel_psn;
+  logic       [  PSN_W-1:0] rel_psn_plus;
+  logic       [  PSN_W-1:0] rel_span;
+  logic       [  PSN_W-1:0] una_minus_one;
 
   // events, counted until the recovery step gives them actions
-  logic    [EVENT_W-1:0] cnt_drop;
-  logic    [EVENT_W-1:0] cnt_nak;
-  logic    [EVENT_W-1:0] cnt_implied;
-  logic    [EVENT_W-1:0] cnt_rd_err;
-  logic    [EVENT_W-1:0] cnt_hold_ack;
+  logic       [EVENT_W-1:0] cnt_drop;
+  logic       [EVENT_W-1:0] cnt_nak;
+  logic       [EVENT_W-1:0] cnt_implied;
+  logic       [EVENT_W-1:0] cnt_rd_err;
+  logic       [EVENT_W-1:0] cnt_hold_ack;
 
-  // After the retirement walk the list head holds the rewind PSN, which is the
-  // oldest unacknowledged one. The head stays if the rewind lands inside its
-  // message, and everything behind it goes back to the free list at once.
-  typedef struct packed {
-    logic              keep;
-    logic              reopen;       // a kept Read takes its further requests again
-    logic              chain_any;
-    logic [PTR_W-1:0]  chain_start;
-    logic [CNT_W-1:0]  chain_count;
-    logic [CRED_W-1:0] discard;
-    logic [LEN_W-1:0]  msg_ofs;
-  } rewind_t;
-
-  entry_t                  head_entry;
-  logic        [PTR_W-1:0] head_next;
-  logic                    head_load;
-  logic        [PSN_W-1:0] head_ofs;
-  logic        [PSN_W-1:0] head_last_plus;
-  logic                    head_ofs_ok;
-  logic                    ctx_sent;
-  qpc_t                    rsp_word;
-  qpc_t                    ctx_word;
-  qpc_t                    ctx_rewound;
-  rewind_t                 rewind;
-  rewind_t                 rewind_next;
-  qp_row_t                 row_rewound;
-  logic                    apply_qpc_done;
-  logic                    apply_flush_done;
-  logic                    apply_done;
-  logic                    ctx_rsp;
-
-  logic                    state_drop;
-  logic                    nak_drop;
-  logic                    nak_skip;
-  logic                    walk_skip;
-  logic                    decide_nak;
+  logic                     state_drop;
+  logic                     nak_drop;
+  logic                     nak_skip;
+  logic                     walk_skip;
+  logic                     decide_nak;
 
   // ===========================================================================
-  // Record selection
+  // Input queues, record choice and hold
   // ===========================================================================
 
-  // Configuration goes first, so a QP is set up before its first issue record.
-  // Issue records come next, so every issue record already queued is applied
-  // before the next acknowledgement. The one exception is an append with no
-  // free entry, which lets acknowledgements free some.
+  logic                     ready_en;
+  logic                     cfg_head_valid;
+  rtx_cfg_t                 cfg_head;
+  logic                     cfg_pop;
+  logic                     iss_head_valid;
+  issue_rec_t               iss_head;
+  logic                     iss_pop_late;
+  logic                     ack_head_valid;
+  ack_rec_t                 ack_head;
+  logic                     ack_pop;
+  logic                     pick;
+  logic                     is_nak_unused;
+  logic                     take_cfg;
+  logic                     take_iss;
+  logic                     take_append;
+  logic                     take_extend;
+  logic                     take_other;
+  logic                     take_ack;
+  logic                     take_nak;
+  logic                     take_seq;
+  logic       [  QPN_W-1:0] pick_qpn;
+  job_e                     pick_job;
+  logic                     hold_busy;
+  logic                     hold_held;
+  logic       [  QPN_W-1:0] hold_qpn;
 
-  logic                    is_nak;
-  logic                    is_seq_nak;
-  logic                    seq_wait;
-  hold_state_e             hold_state;
-  logic        [QPN_W-1:0] hold_qpn;
-  logic                    hold_start;
-  logic                    hold_acked;
-  logic                    pick;
-  logic                    iss_blocked;
-  logic                    take_iss;
-  logic                    take_append;
-  logic                    take_extend;
-  logic                    take_other;
-  logic                    take_cfg;
-  logic                    take_ack;
-  logic                    take_nak;
-  logic                    take_seq;
-  job_e                    pick_job;
-  logic        [QPN_W-1:0] pick_qpn;
-
-  assign is_nak      = !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
-  assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
-  assign iss_blocked = iss_head.kind == ISS_MESSAGE && !entry_avail;
-
-  // A sequence error NAK stays at the head of the queue until its QP is held,
-  // and the records behind it wait with it. Issue records keep flowing, which
-  // is what brings the hold acknowledgement.
-  assign is_seq_nak  = is_nak && ack_head.syndrome == SYN_NAK_SEQ;
-  assign seq_wait    = is_seq_nak && hold_state != HOLD_HELD;
-  assign pick        = state == ST_IDLE;
-  assign take_cfg    = pick && cfg_head_valid;
-  assign take_iss    = pick && !take_cfg && iss_head_valid && !iss_blocked;
-  assign take_append = take_iss && iss_head.kind == ISS_MESSAGE;
-  assign take_extend = take_iss && iss_head.kind == ISS_READ;
-  assign take_other  = take_iss && !take_append && !take_extend;
-  assign take_ack    = pick && !take_cfg && !take_iss && ack_head_valid && !is_nak;
-  assign take_nak    = pick && !take_cfg && !take_iss && ack_head_valid && is_nak && !is_seq_nak;
-  assign take_seq    = pick && !take_cfg && !take_iss && ack_head_valid && is_seq_nak && !seq_wait;
+  assign pick = state == ST_IDLE;
 
   always_comb begin
     pick_job = JOB_ACK;
@@ -434,41 +293,111 @@ module lyr_rtx
     else if (take_extend) pick_job = JOB_EXTEND;
     else if (take_seq) pick_job = JOB_NAK;
   end
+  assign entry_avail  = free_len != '0 || fresh != CNT_W'(ENTRIES);
+  assign rd_err_ready = ready_en;
+
+  lyr_rtx_select #(
+      .rtx_cfg_t  (rtx_cfg_t),
+      .issue_rec_t(issue_rec_t),
+      .ack_rec_t  (ack_rec_t),
+      .hold_req_t (hold_req_t),
+      .ISS_DEPTH  (ISS_DEPTH),
+      .ACK_DEPTH  (ACK_DEPTH),
+      .CFG_DEPTH  (CFG_DEPTH)
+  ) u_select (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready_en      (ready_en),
+      .rtx_cfg_valid (rtx_cfg_valid),
+      .rtx_cfg       (rtx_cfg),
+      .rtx_cfg_ready (rtx_cfg_ready),
+      .iss_valid     (iss_valid),
+      .iss           (iss),
+      .iss_ready     (iss_ready),
+      .ack_valid     (ack_valid),
+      .ack           (ack),
+      .ack_ready     (ack_ready),
+      .cfg_head_valid(cfg_head_valid),
+      .cfg_head      (cfg_head),
+      .cfg_pop       (cfg_pop),
+      .iss_head_valid(iss_head_valid),
+      .iss_head      (iss_head),
+      .iss_pop_late  (iss_pop_late),
+      .ack_head_valid(ack_head_valid),
+      .ack_head      (ack_head),
+      .ack_pop       (ack_pop),
+      .pick          (pick),
+      .entry_avail   (entry_avail),
+      .is_nak        (is_nak_unused),
+      .take_cfg      (take_cfg),
+      .take_iss      (take_iss),
+      .take_append   (take_append),
+      .take_extend   (take_extend),
+      .take_other    (take_other),
+      .take_ack      (take_ack),
+      .take_nak      (take_nak),
+      .take_seq      (take_seq),
+      .pick_qpn      (pick_qpn),
+      .release_hold  (state == ST_RELEASE),
+      .hold_valid    (hold_valid),
+      .hold          (hold),
+      .hold_busy     (hold_busy),
+      .hold_held     (hold_held),
+      .hold_qpn      (hold_qpn)
+  );
 
   // ===========================================================================
-  // Hold of the QP under recovery
+  // Rewind of the held QP
   // ===========================================================================
 
-  assign hold_start = hold_state == HOLD_NONE && ack_head_valid && is_seq_nak;
-  assign hold_acked = hold_state == HOLD_WAIT && take_other && iss_head.kind == ISS_HOLD_ACK
-      && iss_head.qpn == hold_qpn;
+  logic                 ctx_rsp;
+  logic                 apply_done;
+  qp_row_t              row_rewound;
+  entry_t               head_entry;
+  logic                 rewind_keep_unused;
+  logic                 rewind_reopen;
+  logic                 rewind_chain_any;
+  logic    [ PTR_W-1:0] rewind_chain_start;
+  logic    [ CNT_W-1:0] rewind_chain_count;
+  logic    [CRED_W-1:0] rewind_discard;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_state <= HOLD_NONE;
-      hold_qpn   <= '0;
-      hold_valid <= 1'b0;
-      hold       <= '0;
-    end else begin
-      hold_valid <= hold_start || state == ST_RELEASE;
-      hold.qpn   <= hold_start ? ack_head.qpn : hold_qpn;
-      hold.set   <= hold_start;
-      if (hold_start) begin
-        hold_state <= HOLD_WAIT;
-        hold_qpn   <= ack_head.qpn;
-      end else if (hold_acked) begin
-        hold_state <= HOLD_HELD;
-      end else if (state == ST_RELEASE) begin
-        hold_state <= HOLD_NONE;
-      end
-    end
-  end
-
-  always_comb begin
-    pick_qpn = ack_head.qpn;
-    if (take_cfg) pick_qpn = cfg_head.qpn;
-    else if (take_iss) pick_qpn = iss_head.qpn;
-  end
+  lyr_rtx_recover #(
+      .CFG        (CFG),
+      .row_t      (qp_row_t),
+      .entry_t    (entry_t),
+      .qpc_req_t  (qpc_req_t),
+      .qpc_rsp_t  (qpc_rsp_t),
+      .wqe_flush_t(wqe_flush_t)
+  ) u_recover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step_head    (state == ST_HEAD),
+      .step_ctx     (state == ST_CTX),
+      .step_rewind  (state == ST_REWIND),
+      .step_apply   (state == ST_APPLY),
+      .row_key      (row_key),
+      .row_q        (row_q),
+      .ctx_rsp      (ctx_rsp),
+      .apply_done   (apply_done),
+      .pool_rdata   (pool_rdata),
+      .link_rdata   (link_rdata),
+      .row_rewound  (row_rewound),
+      .head_entry   (head_entry),
+      .keep         (rewind_keep_unused),
+      .reopen       (rewind_reopen),
+      .chain_any    (rewind_chain_any),
+      .chain_start  (rewind_chain_start),
+      .chain_count  (rewind_chain_count),
+      .discard      (rewind_discard),
+      .qpc_req_valid(qpc_req_valid),
+      .qpc_req      (qpc_req),
+      .qpc_req_ready(qpc_req_ready),
+      .qpc_rsp_valid(qpc_rsp_valid),
+      .qpc_rsp      (qpc_rsp),
+      .flush_valid  (flush_valid),
+      .flush        (flush),
+      .flush_ready  (flush_ready)
+  );
 
   // ===========================================================================
   // Walk of the acknowledged entries
@@ -616,13 +545,13 @@ module lyr_rtx
       row_we    = 1'b1;
       row_addr  = row_key;
       row_wdata = row_rewound;
-      if (rewind.chain_any) begin
+      if (rewind_chain_any) begin
         link_ce    = 1'b1;
         link_we    = 1'b1;
         link_addr  = row_q.tail;
         link_wdata = free_head;
       end
-      if (rewind.reopen) begin
+      if (rewind_reopen) begin
         pool_ce             = 1'b1;
         pool_we             = 1'b1;
         pool_addr           = row_q.head;
@@ -701,113 +630,6 @@ module lyr_rtx
   end
 
   // ===========================================================================
-  // Rewind
-  // ===========================================================================
-
-  assign ctx_rsp = state == ST_CTX && ctx_sent && qpc_rsp_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_load   <= 1'b0;
-      head_ofs_ok <= 1'b0;
-      ctx_sent    <= 1'b0;
-    end else begin
-      head_load   <= state == ST_HEAD;
-      head_ofs_ok <= head_load;
-      if (state != ST_CTX) ctx_sent <= 1'b0;
-      else if (qpc_req_valid && qpc_req_ready) ctx_sent <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_entry <= pool_rdata;
-      head_next  <= link_rdata;
-    end
-    if (head_ofs_ok) begin
-      head_ofs       <= row_q.una - head_entry.head.first_psn;
-      head_last_plus <= head_entry.last_psn + 1'b1;
-    end
-    if (ctx_rsp) begin
-      ctx_word <= rsp_word;
-      rewind   <= rewind_next;
-    end
-  end
-
-  assign rsp_word = qpc_rsp.rdata;
-
-  always_comb begin
-    rewind_next             = '0;
-    rewind_next.keep        = head_ofs != '0;
-    rewind_next.reopen      = rewind_next.keep && head_entry.head.op == 2'(WQE_READ);
-    rewind_next.chain_any   = !rewind_next.keep || row_q.head != row_q.tail;
-    rewind_next.chain_start = rewind_next.keep ? head_next : row_q.head;
-    rewind_next.chain_count = rewind_next.keep ? row_q.count - 1'b1 : row_q.count;
-    rewind_next.discard     = CRED_W'(rsp_word.send.psn - row_q.una);
-    rewind_next.msg_ofs     = LEN_W'(head_ofs) << mtu_shift(row_q.pmtu);
-  end
-
-  always_comb begin
-    row_rewound       = row_q;
-    row_rewound.nxt   = row_q.una;
-    row_rewound.empty = 1'b1;
-    row_rewound.count = '0;
-    if (rewind.keep) begin
-      row_rewound.tail       = row_q.head;
-      row_rewound.tail_entry = head_entry.head;
-      row_rewound.empty      = 1'b0;
-      row_rewound.count      = CNT_W'(1);
-      if (!rewind.reopen) row_rewound.nxt = head_last_plus;
-    end
-  end
-
-  always_comb begin
-    ctx_rewound              = ctx_word;
-    ctx_rewound.send.psn     = row_q.una;
-    ctx_rewound.send.wqe_idx = head_entry.head.wqe_idx;
-    ctx_rewound.send.msg_ofs = rewind.msg_ofs;
-    ctx_rewound.send.sge_idx = '0;
-    ctx_rewound.send.sge_ofs = rewind.msg_ofs;
-  end
-
-  // QP context write and prefetch flush, in either order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_qpc_done   <= 1'b0;
-      apply_flush_done <= 1'b0;
-    end else if (state != ST_APPLY) begin
-      apply_qpc_done   <= 1'b0;
-      apply_flush_done <= 1'b0;
-    end else begin
-      if (qpc_req_valid && qpc_req_ready) apply_qpc_done <= 1'b1;
-      if (flush_valid && flush_ready) apply_flush_done <= 1'b1;
-    end
-  end
-
-  assign apply_done = (apply_qpc_done || (qpc_req_valid && qpc_req_ready))
-      && (apply_flush_done || (flush_valid && flush_ready));
-
-  always_comb begin
-    qpc_req_valid = 1'b0;
-    qpc_req       = '0;
-    qpc_req.qpn   = row_key;
-    if (state == ST_CTX && !ctx_sent) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_READ;
-    end
-    if (state == ST_APPLY && !apply_qpc_done) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_WRITE;
-      qpc_req.wdata = ctx_rewound;
-    end
-  end
-
-  assign flush_valid = state == ST_APPLY && !apply_flush_done;
-  assign flush.qpn = row_key;
-  assign flush.idx = head_entry.head.wqe_idx;
-  assign flush.mode = FLUSH_REWIND;
-
-  // ===========================================================================
   // Engine sequencing
   // ===========================================================================
 
@@ -821,7 +643,7 @@ module lyr_rtx
   assign nak_skip = rel_psn_plus == '0;
   assign walk_skip = (job == JOB_NAK) ? nak_drop || nak_skip : walk_drop;
 
-  assign iss_pop = take_other || (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND));
+  assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND);
   assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG;
   assign ack_pop    = take_nak || state == ST_RELEASE
       || (job == JOB_ACK && (state == ST_DECIDE && walk_drop || state == ST_FINISH));
@@ -914,9 +736,9 @@ module lyr_rtx
         free_head <= row_q.head;
         free_len  <= free_len + retired_cnt;
       end
-      if (state == ST_REWIND && rewind.chain_any) begin
-        free_head <= rewind.chain_start;
-        free_len  <= free_len + rewind.chain_count;
+      if (state == ST_REWIND && rewind_chain_any) begin
+        free_head <= rewind_chain_start;
+        free_len  <= free_len + rewind_chain_count;
       end
     end
   end
@@ -960,8 +782,8 @@ module lyr_rtx
       credit_ret       <= '0;
     end else begin
       credit_ret_valid <= state == ST_FINISH && rel_una != '0
-          || state == ST_REWIND && rewind.discard != '0;
-      credit_ret <= (state == ST_REWIND) ? rewind.discard : CRED_W'(rel_una);
+          || state == ST_REWIND && rewind_discard != '0;
+      credit_ret <= (state == ST_REWIND) ? rewind_discard : CRED_W'(rel_una);
     end
   end
 
@@ -1010,7 +832,7 @@ module lyr_rtx
           || job == JOB_NAK && nak_drop) && state_drop;
       stat_ev.drop_window       <= state == ST_DECIDE && (job == JOB_ACK && walk_drop
           || job == JOB_NAK && nak_drop) && !state_drop || bad_rsp;
-      stat_ev.retx <= (state == ST_REWIND) ? rewind.discard : '0;
+      stat_ev.retx <= (state == ST_REWIND) ? rewind_discard : '0;
     end
   end
 
@@ -1019,19 +841,20 @@ module lyr_rtx
   // ===========================================================================
 
   assign block_valid = 1'b0;
-  assign block_qpn   = '0;
-  assign block_set   = 1'b0;
-  assign block_read  = 1'b0;
+  assign block_qpn = '0;
+  assign block_set = 1'b0;
+  assign block_read = 1'b0;
 
   assign flush_rec_ready = ready_en;
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify, cfg_head.max_rd, cmpl_in_ready, ack_head.bth_opcode,
-      retire_entry.slots, retire_entry.first_psn, ctx_word.send, qpc_rsp.qpn, head_entry.done};
+  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify,
+      cfg_head.max_rd, cmpl_in_ready, ack_head.bth_opcode, retire_entry.slots,
+      retire_entry.first_psn, is_nak_unused, rewind_keep_unused, hold_held, head_entry.done,
+      head_entry.last_psn, head_entry.head.first_psn, cfg_head.qpn, iss_head.qpn, ack_head.qpn};
 
   assign active = state != ST_IDLE || iss_head_valid || ack_head_valid || cfg_head_valid
-      || cmpl_valid || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0
-      || hold_state != HOLD_NONE;
+      || cmpl_valid || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0 || hold_busy;
 
   // ===========================================================================
   // Assertions
@@ -1043,7 +866,8 @@ module lyr_rtx
   else $error("lyr_rtx: free list count out of range");
 
   a_entry_for_append :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pick && iss_head_valid && iss_blocked))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pick && iss_head_valid && iss_head.kind == ISS_MESSAGE && !entry_avail))
   else $error("lyr_rtx: no tracking entry for an issue record");
 
   a_append_contiguous :
@@ -1081,51 +905,11 @@ module lyr_rtx
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid && !cmpl_ready |=> cmpl_valid)
   else $error("lyr_rtx: completion withdrawn");
 
-  a_ctx_after_head :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp |-> !head_load && !head_ofs_ok)
-  else $error("lyr_rtx: QP context returned before the head entry was ready");
-
   a_rewind_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_APPLY |-> hold_state == HOLD_HELD && hold_qpn == row_key)
+      state == ST_APPLY |-> hold_held && hold_qpn == row_key)
   else $error("lyr_rtx: rewind of QP %0d without its hold", row_key);
 
-  a_rewind_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_REWIND |-> rewind.discard <= CRED_W'(CFG.psn_credits))
-  else $error("lyr_rtx: rewind discards %0d PSNs", rewind.discard);
-
-  a_rewind_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_REWIND |-> row_q.count != '0 && !row_q.empty)
-  else $error("lyr_rtx: rewind of an empty list");
-
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> state == ST_CTX && ctx_sent)
-  else $error("lyr_rtx: QP context response with no read outstanding");
-
-  a_qpc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      qpc_req_valid && !qpc_req_ready |=> qpc_req_valid && $stable(
-      qpc_req
-  ))
-  else $error("lyr_rtx: QP context request changed while waiting");
-
-  a_flush_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid && !flush_ready |=> flush_valid && $stable(
-      flush
-  ))
-  else $error("lyr_rtx: flush request changed while waiting");
-
-  a_hold_ack_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_other && iss_head.kind == ISS_HOLD_ACK |-> hold_state == HOLD_WAIT && iss_head.qpn == hold_qpn)
-  else $error("lyr_rtx: hold acknowledgement for QP %0d not asked for", iss_head.qpn);
-
-  a_iss_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid && !iss_ready |=> iss_valid)
-  else $error("lyr_rtx: issue record withdrawn");
 `endif
 
 endmodule

@@ -16,6 +16,8 @@ SOURCES = [
     "rtl/lyr_fifo.sv",
     "rtl/lyr_ram_1p.sv",
     "rtl/lyr_rtx_walk.sv",
+    "rtl/lyr_rtx_select.sv",
+    "rtl/lyr_rtx_recover.sv",
     "rtl/lyr_rtx.sv",
 ]
 
@@ -1047,7 +1049,7 @@ async def nak_and_wait(bench, qpn, psn, limit=400):
     done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
     dut = bench.dut
     assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
-                  f"hold {int(dut.hold_state.value)}, holds {bench.holds}, "
+                  f"hold {int(dut.u_select.hold_state.value)}, holds {bench.holds}, "
                   f"waiting {list(bench.naks_waiting)}, expected {bench.expected_rewind}")
     return bench.rewinds[-1][1]
 
