@@ -16,3 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*lyr_rnic_tx.sv" -match "*'qpc_rsp_valid'*"
 // The AckReq interval register is stored, and the segmenter does not read it
 // yet.
 lint_off -rule UNUSEDSIGNAL -file "*lyr_rnic_tx.sv" -match "*'ackreq_mask'*"
+
+// The timer is still a placeholder that never fires, so its clock, reset and
+// configuration are not read yet.
+lint_off -rule UNUSEDSIGNAL -file "*lyr_rtx_timer.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*lyr_rtx_timer.sv" -match "*'rst_n'*"
+lint_off -rule UNUSEDPARAM -file "*lyr_rtx_timer.sv" -match "*'CFG'*"

@@ -1,5 +1,5 @@
 // =============================================================================
-// lyr_rtx_recover.sv : rewind of a held QP's send state
+// lyr_rtx_recover.sv : rewind, error and reset moves of a held QP
 // =============================================================================
 
 module lyr_rtx_recover
@@ -19,27 +19,36 @@ module lyr_rtx_recover
 
     // engine steps
     input  logic             step_head,
+    input  logic             step_search,
     input  logic             step_ctx,
-    input  logic             step_rewind,
+    input  logic             step_trunc,
     input  logic             step_apply,
+    input  logic             move_error,
+    input  logic             move_reset,
     input  logic [QPN_W-1:0] row_key,
     input  row_t             row_q,
     output logic             ctx_rsp,
+    output logic             search_done,
     output logic             apply_done,
 
-    // head entry read
-    input entry_t             pool_rdata,
-    input logic   [PTR_W-1:0] link_rdata,
+    // head entry and cause search reads
+    input  entry_t              pool_rdata,
+    input  logic   [ PTR_W-1:0] link_rdata,
+    input  logic   [WIDX_W-1:0] cause_idx,
+    output logic                search_read,
+    output logic   [ PTR_W-1:0] search_addr,
+    output logic   [ PSN_W-1:0] cause_psn,
 
     // list truncation
     output row_t                row_rewound,
     output entry_t              head_entry,
     output logic                keep,
-    output logic                reopen,
     output logic                chain_any,
     output logic   [ PTR_W-1:0] chain_start,
     output logic   [ CNT_W-1:0] chain_count,
     output logic   [CRED_W-1:0] discard,
+    output logic   [ PSN_W-1:0] live_psn,
+    output logic   [WIDX_W-1:0] oldest_idx,
 
     // QP context, read-modify-write of held QPs
     output logic     qpc_req_valid,
@@ -56,10 +65,10 @@ module lyr_rtx_recover
 
   // After the retirement walk the list head holds the rewind PSN, which is the
   // oldest unacknowledged one. The head stays if the rewind lands inside its
-  // message, and everything behind it goes back to the free list at once.
+  // message, and everything behind it goes back to the free list at once. An
+  // error or reset move gives the whole list back.
   typedef struct packed {
     logic              keep;
-    logic              reopen;       // a kept Read takes its further requests again
     logic              chain_any;
     logic [PTR_W-1:0]  chain_start;
     logic [CNT_W-1:0]  chain_count;
@@ -76,10 +85,15 @@ module lyr_rtx_recover
   qpc_t                rsp_word;
   qpc_t                ctx_word;
   qpc_t                ctx_rewound;
+  qpc_t                ctx_error;
   rewind_t             rewind;
   rewind_t             rewind_next;
+  logic                is_move;
   logic                apply_qpc_done;
   logic                apply_flush_done;
+  logic                qpc_skip;
+
+  assign is_move = move_error || move_reset;
 
   // ===========================================================================
   // Head entry and context read
@@ -118,14 +132,50 @@ module lyr_rtx_recover
   assign rsp_word = qpc_rsp.rdata;
 
   // ===========================================================================
-  // Rewind
+  // Cause search
+  // ===========================================================================
+
+  // A payload read error names its WQE, whose first PSN goes to the error log.
+  // The list is followed from the head, one entry every two cycles.
+
+  logic             search_wait;
+  logic [PTR_W-1:0] search_ptr;
+  logic             search_hit;
+  logic             search_end;
+
+  assign search_read = step_search && !search_wait && !row_q.empty;
+  assign search_addr = search_ptr;
+  assign search_hit  = search_wait && pool_rdata.head.wqe_idx == cause_idx;
+  assign search_end  = search_wait && search_ptr == row_q.tail;
+  assign search_done = step_search && (row_q.empty || search_hit || search_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_wait <= 1'b0;
+      search_ptr  <= '0;
+    end else if (step_head) begin
+      search_wait <= 1'b0;
+      search_ptr  <= row_q.head;
+    end else if (search_read) begin
+      search_wait <= 1'b1;
+    end else if (search_wait) begin
+      search_wait <= 1'b0;
+      search_ptr  <= link_rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search_done) cause_psn <= search_hit ? pool_rdata.head.first_psn : row_q.una;
+  end
+
+  // ===========================================================================
+  // Rewind and moves
   // ===========================================================================
 
   always_comb begin
     rewind_next             = '0;
-    rewind_next.keep        = head_ofs != '0;
-    rewind_next.reopen      = rewind_next.keep && head_entry.head.op == 2'(WQE_READ);
-    rewind_next.chain_any   = !rewind_next.keep || row_q.head != row_q.tail;
+    rewind_next.keep        = !is_move && head_ofs != '0;
+    rewind_next.chain_any   = !row_q.empty && (!rewind_next.keep || row_q.head != row_q.tail);
     rewind_next.chain_start = rewind_next.keep ? head_next : row_q.head;
     rewind_next.chain_count = rewind_next.keep ? row_q.count - 1'b1 : row_q.count;
     rewind_next.discard     = CRED_W'(rsp_word.send.psn - row_q.una);
@@ -133,12 +183,15 @@ module lyr_rtx_recover
   end
 
   assign keep        = rewind.keep;
-  assign reopen      = rewind.reopen;
   assign chain_any   = rewind.chain_any;
   assign chain_start = rewind.chain_start;
   assign chain_count = rewind.chain_count;
   assign discard     = rewind.discard;
+  assign live_psn    = ctx_word.send.psn;
+  assign oldest_idx  = row_q.empty ? ctx_word.send.wqe_idx : head_entry.head.wqe_idx;
 
+  // A kept Read entry ends before the rewind PSN, so the repeated request
+  // extends it again.
   always_comb begin
     row_rewound       = row_q;
     row_rewound.nxt   = row_q.una;
@@ -149,7 +202,7 @@ module lyr_rtx_recover
       row_rewound.tail_entry = head_entry.head;
       row_rewound.empty      = 1'b0;
       row_rewound.count      = CNT_W'(1);
-      if (!rewind.reopen) row_rewound.nxt = head_last_plus;
+      if (head_entry.head.op != 2'(WQE_READ)) row_rewound.nxt = head_last_plus;
     end
   end
 
@@ -162,9 +215,19 @@ module lyr_rtx_recover
     ctx_rewound.send.sge_ofs = rewind.msg_ofs;
   end
 
+  always_comb begin
+    ctx_error             = ctx_word;
+    ctx_error.state       = QPS_ERROR;
+    ctx_error.send.replay = 1'b0;
+  end
+
   // ===========================================================================
   // Context write and prefetch flush, in either order
   // ===========================================================================
+
+  // A reset move writes no context, because the registers already wrote the
+  // new state and nothing else changes.
+  assign qpc_skip = move_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +242,7 @@ module lyr_rtx_recover
     end
   end
 
-  assign apply_done = (apply_qpc_done || (qpc_req_valid && qpc_req_ready))
+  assign apply_done = (qpc_skip || apply_qpc_done || (qpc_req_valid && qpc_req_ready))
       && (apply_flush_done || (flush_valid && flush_ready));
 
   always_comb begin
@@ -190,20 +253,26 @@ module lyr_rtx_recover
       qpc_req_valid = 1'b1;
       qpc_req.op    = QPC_READ;
     end
-    if (step_apply && !apply_qpc_done) begin
+    if (step_apply && !apply_qpc_done && !qpc_skip) begin
       qpc_req_valid = 1'b1;
       qpc_req.op    = QPC_WRITE;
-      qpc_req.wdata = ctx_rewound;
+      qpc_req.wdata = move_error ? ctx_error : ctx_rewound;
     end
   end
 
+  always_comb begin
+    flush      = '0;
+    flush.qpn  = row_key;
+    flush.idx  = oldest_idx;
+    flush.mode = FLUSH_REWIND;
+    if (move_error) flush.mode = FLUSH_ERROR;
+    if (move_reset) flush.mode = FLUSH_RESET;
+  end
+
   assign flush_valid = step_apply && !apply_flush_done;
-  assign flush.qpn   = row_key;
-  assign flush.idx   = head_entry.head.wqe_idx;
-  assign flush.mode  = FLUSH_REWIND;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx_word.send, qpc_rsp.qpn, head_entry.done};
+  assign unused_inputs = ^{qpc_rsp.qpn, head_entry.done};
 
   // ===========================================================================
   // Assertions
@@ -216,12 +285,12 @@ module lyr_rtx_recover
 
   a_rewind_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_rewind |-> rewind.discard <= CRED_W'(CFG.psn_credits))
-  else $error("lyr_rtx_recover: rewind discards %0d PSNs", rewind.discard);
+      step_trunc |-> rewind.discard <= CRED_W'(CFG.psn_credits))
+  else $error("lyr_rtx_recover: QP %0d gives back %0d PSNs", row_key, rewind.discard);
 
   a_rewind_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_rewind |-> row_q.count != '0 && !row_q.empty)
+      step_trunc && !is_move |-> row_q.count != '0 && !row_q.empty)
   else $error("lyr_rtx_recover: rewind of an empty list");
 
   a_rsp_expected :
@@ -241,6 +310,10 @@ module lyr_rtx_recover
       flush
   ))
   else $error("lyr_rtx_recover: flush request changed while waiting");
+
+  a_one_move :
+  assert property (@(posedge clk) disable iff (!rst_n) !(move_error && move_reset))
+  else $error("lyr_rtx_recover: error and reset move at once");
 `endif
 
 endmodule

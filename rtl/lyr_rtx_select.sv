@@ -8,14 +8,19 @@ module lyr_rtx_select
     parameter type rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
     parameter type issue_rec_t = lyr_pkg::issue_rec_t,
     parameter type ack_rec_t   = lyr_pkg::ack_rec_t,
+    parameter type rd_err_t    = lyr_pkg::rd_err_t,
+    parameter type tmr_fire_t  = lyr_pkg::tmr_fire_t,
     parameter type hold_req_t  = lyr_pkg::hold_req_t,
     parameter int  ISS_DEPTH   = 8,
     parameter int  ACK_DEPTH   = 4,
-    parameter int  CFG_DEPTH   = 2
+    parameter int  CFG_DEPTH   = 2,
+    parameter int  ERR_DEPTH   = 4,
+    parameter int  FIRE_DEPTH  = 2
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic ready_en,
+    output logic queued,
 
     input  logic     rtx_cfg_valid,
     input  rtx_cfg_t rtx_cfg,
@@ -29,6 +34,14 @@ module lyr_rtx_select
     input  ack_rec_t ack,
     output logic     ack_ready,
 
+    input  logic    rd_err_valid,
+    input  rd_err_t rd_err,
+    output logic    rd_err_ready,
+
+    input  logic      fire_valid,
+    input  tmr_fire_t fire,
+    output logic      fire_ready,
+
     // queue heads, popped by the engine
     output logic       cfg_head_valid,
     output rtx_cfg_t   cfg_head,
@@ -39,20 +52,34 @@ module lyr_rtx_select
     output logic       ack_head_valid,
     output ack_rec_t   ack_head,
     input  logic       ack_pop,
+    output rd_err_t    err_head,
+    input  logic       err_pop,
+    output tmr_fire_t  fire_head,
+    input  logic       fire_pop,
 
     // choice, in the engine's idle cycle
     input  logic             pick,
     input  logic             entry_avail,
-    output logic             is_nak,
+    input  logic             room,
+    input  logic             cmpl_room,
+    input  logic             flush_rec_valid,
+    input  logic [QPN_W-1:0] flush_rec_qpn,
     output logic             take_cfg,
-    output logic             take_iss,
     output logic             take_append,
     output logic             take_extend,
     output logic             take_other,
+    output logic             take_rec,
+    output logic             take_fire,
+    output logic             take_flush,
     output logic             take_ack,
-    output logic             take_nak,
-    output logic             take_seq,
+    output logic             take_junk,
     output logic [QPN_W-1:0] pick_qpn,
+
+    // source of the recovery under way
+    output logic rec_cfg,
+    output logic rec_err,
+    output logic rec_fire,
+    output logic rec_nak,
 
     // hold of the QP under recovery
     input  logic                  release_hold,
@@ -62,8 +89,6 @@ module lyr_rtx_select
     output logic                  hold_held,
     output logic      [QPN_W-1:0] hold_qpn
 );
-
-  localparam logic [7:0] SYN_NAK_SEQ = 8'h60;
 
   typedef enum logic [1:0] {
     HOLD_NONE,
@@ -75,22 +100,33 @@ module lyr_rtx_select
   // Input queues
   // ===========================================================================
 
-  logic                           iss_in_ready;
-  logic                           ack_in_ready;
-  logic                           cfg_in_ready;
-  logic                           iss_pop;
-  logic [$clog2(ISS_DEPTH+1)-1:0] iss_count_unused;
-  logic [$clog2(ACK_DEPTH+1)-1:0] ack_count_unused;
-  logic [$clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
+  logic                            iss_in_ready;
+  logic                            ack_in_ready;
+  logic                            cfg_in_ready;
+  logic                            err_in_ready;
+  logic                            fire_in_ready;
+  logic                            err_head_valid;
+  logic                            fire_head_valid;
+  logic                            iss_pop;
+  logic [ $clog2(ISS_DEPTH+1)-1:0] iss_count_unused;
+  logic [ $clog2(ACK_DEPTH+1)-1:0] ack_count_unused;
+  logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
+  logic [ $clog2(ERR_DEPTH+1)-1:0] err_count_unused;
+  logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_en <= 1'b0;
     else ready_en <= 1'b1;
   end
 
-  assign iss_ready     = iss_in_ready && ready_en;
-  assign ack_ready     = ack_in_ready && ready_en;
+  assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_head_valid
+      || fire_head_valid;
+
+  assign iss_ready = iss_in_ready && ready_en;
+  assign ack_ready = ack_in_ready && ready_en;
   assign rtx_cfg_ready = cfg_in_ready && ready_en;
+  assign rd_err_ready = err_in_ready && ready_en;
+  assign fire_ready = fire_in_ready && ready_en;
 
   lyr_fifo #(
       .T    (issue_rec_t),
@@ -137,6 +173,90 @@ module lyr_rtx_select
       .count    (cfg_count_unused)
   );
 
+  lyr_fifo #(
+      .T    (rd_err_t),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_err_valid && rd_err_ready),
+      .in_data  (rd_err),
+      .in_ready (err_in_ready),
+      .out_valid(err_head_valid),
+      .out_data (err_head),
+      .out_ready(err_pop),
+      .count    (err_count_unused)
+  );
+
+  lyr_fifo #(
+      .T    (tmr_fire_t),
+      .DEPTH(FIRE_DEPTH)
+  ) u_fire_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire_valid && fire_ready),
+      .in_data  (fire),
+      .in_ready (fire_in_ready),
+      .out_valid(fire_head_valid),
+      .out_data (fire_head),
+      .out_ready(fire_pop),
+      .count    (fire_count_unused)
+  );
+
+  // ===========================================================================
+  // Recovery sources
+  // ===========================================================================
+
+  // A MODIFY to ERROR or RESET, a payload read error, an ACK timeout and every
+  // NAK act on a held QP. An RNR fire only unblocks, so it needs no hold.
+
+  hold_state_e             hold_state;
+  logic                    cfg_move;
+  logic                    nak_known;
+  logic                    ack_is_nak;
+  logic                    fire_ack;
+  logic                    want_cfg;
+  logic                    want_err;
+  logic                    want_fire;
+  logic                    want_nak;
+  logic                    hold_start;
+  logic                    hold_acked;
+  logic        [QPN_W-1:0] start_qpn;
+
+  assign cfg_move = cfg_head.modify && (cfg_head.state == QPS_ERROR || cfg_head.state == QPS_RESET);
+  assign ack_is_nak = !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
+  assign nak_known = ack_head.syndrome[7:5] == 3'b001
+      || ack_head.syndrome[7:5] == 3'b011 && ack_head.syndrome[4:0] <= 5'd4;
+  assign fire_ack = fire_head.kind == TMR_ACK;
+
+  assign want_cfg = cfg_head_valid && cfg_move;
+  assign want_err = err_head_valid;
+  assign want_fire = fire_head_valid && fire_ack;
+  assign want_nak = ack_head_valid && ack_is_nak && nak_known;
+
+  always_comb begin
+    start_qpn = ack_head.qpn;
+    if (want_cfg) start_qpn = cfg_head.qpn;
+    else if (want_err) start_qpn = err_head.qpn;
+    else if (want_fire) start_qpn = fire_head.qpn;
+  end
+
+  assign hold_start = hold_state == HOLD_NONE && (want_cfg || want_err || want_fire || want_nak);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_cfg  <= 1'b0;
+      rec_err  <= 1'b0;
+      rec_fire <= 1'b0;
+      rec_nak  <= 1'b0;
+    end else if (hold_start) begin
+      rec_cfg  <= want_cfg;
+      rec_err  <= !want_cfg && want_err;
+      rec_fire <= !want_cfg && !want_err && want_fire;
+      rec_nak  <= !want_cfg && !want_err && !want_fire;
+    end
+  end
+
   // ===========================================================================
   // Record choice
   // ===========================================================================
@@ -144,44 +264,48 @@ module lyr_rtx_select
   // Configuration goes first, so a QP is set up before its first issue record.
   // Issue records come next, so every issue record already queued is applied
   // before the next acknowledgement. The one exception is an append with no
-  // free entry, which lets acknowledgements free some.
+  // free entry, which lets acknowledgements free some. A recovery source
+  // stays at the head of its queue until its QP is held, and only issue
+  // records pass it, because they bring the hold acknowledgement.
 
-  hold_state_e hold_state;
-  logic        is_seq_nak;
-  logic        seq_wait;
-  logic        iss_blocked;
-  logic        hold_start;
-  logic        hold_acked;
+  logic take_iss;
+  logic iss_blocked;
+  logic rec_ready;
+  logic ack_free;
 
-  assign is_nak      = !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
   assign iss_blocked = iss_head.kind == ISS_MESSAGE && !entry_avail;
+  assign rec_ready = hold_state == HOLD_HELD;
 
-  // A sequence error NAK stays at the head of the queue until its QP is held,
-  // and the records behind it wait with it. Issue records keep flowing, which
-  // is what brings the hold acknowledgement.
-  assign is_seq_nak  = is_nak && ack_head.syndrome == SYN_NAK_SEQ;
-  assign seq_wait    = is_seq_nak && hold_state != HOLD_HELD;
-  assign take_cfg    = pick && cfg_head_valid;
-  assign take_iss    = pick && !take_cfg && iss_head_valid && !iss_blocked;
+  assign take_cfg = pick && room && cfg_head_valid && !cfg_move;
+  assign take_iss = pick && room && !take_cfg && iss_head_valid && !iss_blocked;
   assign take_append = take_iss && iss_head.kind == ISS_MESSAGE;
   assign take_extend = take_iss && iss_head.kind == ISS_READ;
-  assign take_other  = take_iss && !take_append && !take_extend;
-  assign take_ack    = pick && !take_cfg && !take_iss && ack_head_valid && !is_nak;
-  assign take_nak    = pick && !take_cfg && !take_iss && ack_head_valid && is_nak && !is_seq_nak;
-  assign take_seq    = pick && !take_cfg && !take_iss && ack_head_valid && is_seq_nak && !seq_wait;
-  assign iss_pop     = take_other || iss_pop_late;
+  assign take_other = take_iss && !take_append && !take_extend;
+  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready;
+  assign take_fire = pick && room && !take_cfg && !take_iss && !take_rec && fire_head_valid
+      && !fire_ack;
+  assign take_flush = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
+      && flush_rec_valid && cmpl_room;
+
+  assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
+      && !take_flush && ack_head_valid;
+  assign take_ack = ack_free && !ack_is_nak;
+  assign take_junk = ack_free && ack_is_nak && !nak_known;
+  assign iss_pop = take_other || iss_pop_late;
 
   always_comb begin
     pick_qpn = ack_head.qpn;
     if (take_cfg) pick_qpn = cfg_head.qpn;
     else if (take_iss) pick_qpn = iss_head.qpn;
+    else if (take_rec) pick_qpn = hold_qpn;
+    else if (take_fire) pick_qpn = fire_head.qpn;
+    else if (take_flush) pick_qpn = flush_rec_qpn;
   end
 
   // ===========================================================================
   // Hold
   // ===========================================================================
 
-  assign hold_start = hold_state == HOLD_NONE && ack_head_valid && is_seq_nak;
   assign hold_acked = hold_state == HOLD_WAIT && take_other && iss_head.kind == ISS_HOLD_ACK
       && iss_head.qpn == hold_qpn;
 
@@ -193,11 +317,11 @@ module lyr_rtx_select
       hold       <= '0;
     end else begin
       hold_valid <= hold_start || release_hold;
-      hold.qpn   <= hold_start ? ack_head.qpn : hold_qpn;
+      hold.qpn   <= hold_start ? start_qpn : hold_qpn;
       hold.set   <= hold_start;
       if (hold_start) begin
         hold_state <= HOLD_WAIT;
-        hold_qpn   <= ack_head.qpn;
+        hold_qpn   <= start_qpn;
       end else if (hold_acked) begin
         hold_state <= HOLD_HELD;
       end else if (release_hold) begin
@@ -207,7 +331,7 @@ module lyr_rtx_select
   end
 
   assign hold_busy = hold_state != HOLD_NONE;
-  assign hold_held = hold_state == HOLD_HELD;
+  assign hold_held = rec_ready;
 
   // ===========================================================================
   // Assertions
@@ -226,6 +350,17 @@ module lyr_rtx_select
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) release_hold |-> hold_state == HOLD_HELD)
   else $error("lyr_rtx_select: release of a hold not acknowledged");
+
+  a_source_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_state == HOLD_HELD && rec_nak |-> ack_head_valid && ack_head.qpn == hold_qpn)
+  else $error("lyr_rtx_select: NAK of held QP %0d left its queue", hold_qpn);
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
+      {rec_cfg, rec_err, rec_fire, rec_nak}
+  ))
+  else $error("lyr_rtx_select: hold with no single source");
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/lyr_rtx_walk.sv",
     "rtl/lyr_rtx_select.sv",
     "rtl/lyr_rtx_recover.sv",
+    "dv/unit/rtx/lyr_rtx_timer_tb.sv",
     "rtl/lyr_rtx.sv",
 ]
 
@@ -30,11 +31,14 @@ PERIOD_PS = 1740
 CREDITS = 4096
 POOL = 5120
 
+QPS_RESET = 0
 QPS_INIT = 1
 QPS_RTS = 3
+QPS_ERROR = 6
 ISS_MESSAGE = 0
 ISS_READ = 1
 ISS_HOLD_ACK = 2
+ISS_REPLAY = 3
 WQE_SEND = 0
 WQE_WRITE = 1
 WQE_READ = 2
@@ -48,6 +52,9 @@ RD_ERR = [("qpn", 10), ("wqe_idx", 16)]
 CMPL = [("qpn", 10), ("cqn", 5), ("wqe_idx", 16), ("opcode", 8), ("status", 8), ("syndrome", 8)]
 HOLD = [("qpn", 10), ("set", 1)]
 FLUSH = [("qpn", 10), ("idx", 16), ("mode", 2)]
+FLUSH_REC = [("qpn", 10), ("wqe_idx", 16), ("slots", 3), ("wqe_op", 2)]
+TMR_CMD = [("qpn", 10), ("op", 2), ("code", 5)]
+TMR_FIRE = [("qpn", 10), ("kind", 2)]
 QPC_REQ = [("op", 2), ("qpn", 10), ("wdata", 512)]
 QPC_RSP = [("qpn", 10), ("rdata", 512)]
 STAT_EV = [("nak_seq", 1), ("nak_rnr", 1), ("nak_remote_access", 1), ("nak_invalid_req", 1),
@@ -59,6 +66,28 @@ QPC_READ = 0
 QPC_WRITE = 1
 SYN_NAK_SEQ = 0x60
 SYN_NAK_INVALID = 0x61
+SYN_NAK_ACCESS = 0x62
+SYN_NAK_OP = 0x63
+SYN_RNR = 0x20
+FLUSH_REWIND = 0
+FLUSH_ERROR = 1
+FLUSH_RESET = 2
+TMR_DISARM = 0
+TMR_ACK = 1
+TMR_RNR = 2
+
+CST_SUCCESS = 0
+CST_LOCAL_ACCESS = 1
+CST_REMOTE_ACCESS = 2
+CST_REMOTE_INVALID = 3
+CST_REMOTE_OP = 4
+CST_RETRY_EXCEEDED = 5
+CST_RNR_EXCEEDED = 6
+CST_FLUSHED = 7
+
+# record choice of the design, sampled to apply records in its order
+PICKS = ("take_cfg", "take_append", "take_extend", "take_other", "take_rec", "take_ack",
+         "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire", "rec_nak")
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -66,6 +95,9 @@ SEND_WQE = (472, 16)
 SEND_MSG_OFS = (440, 32)
 SEND_SGE_IDX = (436, 4)
 SEND_SGE_OFS = (404, 32)
+SEND_REPLAY = (403, 1)
+SEND_HORIZON = (379, 24)
+STATE = (0, 3)
 
 
 def field_get(word, place):
@@ -105,7 +137,7 @@ def psn_diff(later, earlier):
 
 
 # -----------------------------------------------------------------------------
-# Reference model of the tracking rules
+# Reference model of the tracking and recovery rules
 # -----------------------------------------------------------------------------
 
 
@@ -120,24 +152,43 @@ class Message:
 
 
 class QpModel:
-    def __init__(self, qpn, cqn, psn, state):
+    def __init__(self, qpn, cqn, psn, state, retry_cnt=7, rnr_retry=7, timeout=14):
         self.qpn = qpn
         self.cqn = cqn
         self.state = state
         self.una = psn
         self.nxt = psn
         self.messages = deque()
+        self.retry_cnt = retry_cnt
+        self.rnr_retry = rnr_retry
+        self.retry_left = retry_cnt
+        self.rnr_left = rnr_retry
+        self.timeout = timeout
+        self.nak_psn = None
+        self.rnr_wait = False
+
+
+class Outcome:
+    """What one recovery must do at the ports: drop, rewind, error or reset."""
+
+    def __init__(self, kind, qpn, **fields):
+        self.kind = kind
+        self.qpn = qpn
+        self.__dict__.update(fields)
+
+    def __repr__(self):
+        return f"Outcome({self.__dict__})"
 
 
 class TrackingModel:
-    """Acknowledgement rules of the specification, applied in record order.
+    """Acknowledgement and recovery rules of the specification, in the design's order.
 
     A record with PSN p walks the QP's messages from the oldest. A Send or
     Write that ends at or before p completes. One that ends after p takes an
     ACK up to p, and stops a Read response. A Read takes only a response at
     the expected PSN (the oldest unacknowledged one), which completes it at its
     last PSN once no further request follows. Anything else reaching a Read is
-    an implied sequence error, which in this step only stops the walk.
+    an implied sequence error, which here only stops the walk.
     """
 
     def __init__(self):
@@ -145,19 +196,28 @@ class TrackingModel:
         self.credits = 0
         self.completions = {}
         self.drops = 0
+        self.drop_state = 0
         self.naks = 0
         self.implied = 0
         self.in_use = 0
         self.peak = 0
+        self.errors = []            # (qpn, status, psn) of logged errors
 
-    def config(self, qpn, cqn, psn, state):
+    def config(self, qpn, cqn, psn, state, modify=0, retry_cnt=7, rnr_retry=7, timeout=14):
         qp = self.qps.get(qpn)
+        self.completions.setdefault(qpn, deque())
+        if modify:
+            if qp is not None:
+                qp.state = state
+            return
         if qp is None or not qp.messages:
-            self.qps[qpn] = QpModel(qpn, cqn, psn, state)
+            self.qps[qpn] = QpModel(qpn, cqn, psn, state, retry_cnt, rnr_retry, timeout)
         else:
             qp.cqn = cqn
             qp.state = state
-        self.completions.setdefault(qpn, deque())
+            qp.retry_cnt = qp.retry_left = retry_cnt
+            qp.rnr_retry = qp.rnr_left = rnr_retry
+            qp.timeout = timeout
 
     def issue(self, kind, qpn, wqe_idx=0, slots=1, op=0, first=0, last=0, done=1):
         if kind == ISS_HOLD_ACK:
@@ -175,13 +235,11 @@ class TrackingModel:
             tail.done = done
         qp.nxt = psn_add(last, 1)
 
-    def ack(self, qpn, psn, syndrome=0, is_rsp=False):
-        if not is_rsp and syndrome >> 5:
-            self.naks += 1
-            return
+    def ack(self, qpn, psn, syndrome=0, is_rsp=False, reload=True):
         qp = self.qps.get(qpn)
         if qp is None or qp.state != QPS_RTS or not qp.messages:
             self.drops += 1
+            self.drop_state += int(qp is None or qp.state != QPS_RTS)
             return
         offset = psn_diff(psn, qp.una)
         if offset >= psn_diff(qp.nxt, qp.una):
@@ -213,24 +271,104 @@ class TrackingModel:
                 self.implied += 1
             break
         self.credits += psn_diff(qp.una, start)
+        if reload and qp.una != start:
+            qp.retry_left = qp.retry_cnt
+            qp.rnr_left = qp.rnr_retry
+            qp.nak_psn = None
 
-    def nak(self, qpn, psn, live_psn, pmtu):
-        """Sequence error NAK: acknowledge before p, then go back to the oldest unacknowledged PSN.
+    def nak_window(self, qp, psn):
+        """A NAK is taken only for a QP in RTS with PSN p between una and the newest PSN."""
+        if qp is None or qp.state != QPS_RTS:
+            self.drops += 1
+            self.drop_state += 1
+            return False
+        if not qp.messages or psn_diff(psn, qp.una) >= psn_diff(qp.nxt, qp.una):
+            self.drops += 1
+            return False
+        return True
 
-        Returns None for a dropped NAK, else the rewind as (psn, wqe_idx, msg_ofs, discarded).
-        """
-        qp = self.qps.get(qpn)
-        if qp is None or qp.state != QPS_RTS or not qp.messages:
-            self.drops += 1
-            return None
-        if psn_diff(psn, qp.una) >= psn_diff(qp.nxt, qp.una):
-            self.drops += 1
-            return None
-        self.naks += 1
+    def ack_before(self, qp, psn):
         if psn != qp.una:
             implied = self.implied
-            self.ack(qpn, psn_add(psn, -1))
+            self.ack(qp.qpn, psn_add(psn, -1), reload=False)
             self.implied = implied
+
+    def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
+        """Apply one recovery event. Returns the Outcome the ports must show."""
+        kind = event["kind"]
+        qpn = event["qpn"]
+        qp = self.qps.get(qpn)
+        if kind == "nak":
+            psn = event["psn"]
+            syndrome = event["syndrome"]
+            if not self.nak_window(qp, psn):
+                return Outcome("drop", qpn)
+            if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
+                self.drops += 1
+                return Outcome("drop", qpn)
+            self.naks += 1
+            self.ack_before(qp, psn)
+            if syndrome >> 5 == 1:
+                if qp.rnr_left == 0:
+                    return self.to_error(qp, CST_RNR_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
+                                         psn, live_psn, wqe_of_ctx, posted)
+                if qp.rnr_left != 7:
+                    qp.rnr_left -= 1
+                outcome = self.rewind(qp, live_psn, pmtu)
+                qp.rnr_wait = True
+                outcome.rnr_code = syndrome & 0x1F
+                return outcome
+            if syndrome == SYN_NAK_SEQ:
+                if qp.retry_left == 0:
+                    return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
+                                         qp.una, live_psn, wqe_of_ctx, posted)
+                qp.retry_left -= 1
+                outcome = self.rewind(qp, live_psn, pmtu)
+                qp.nak_psn = psn
+                return outcome
+            code = syndrome & 0x1F
+            status = {2: CST_REMOTE_ACCESS, 3: CST_REMOTE_OP}.get(code, CST_REMOTE_INVALID)
+            return self.to_error(qp, status, qp.messages[0].wqe_idx, syndrome, psn, live_psn,
+                                 wqe_of_ctx, posted)
+        if kind == "rd_err":
+            if qp is None or qp.state != QPS_RTS:
+                return Outcome("drop", qpn)
+            psn = qp.una
+            for message in qp.messages:
+                if message.wqe_idx == event["wqe_idx"]:
+                    psn = message.first
+                    break
+            return self.to_error(qp, CST_LOCAL_ACCESS, event["wqe_idx"], 0, psn, live_psn,
+                                 wqe_of_ctx, posted)
+        if kind == "timeout":
+            if qp is None or qp.state != QPS_RTS or not qp.messages or qp.rnr_wait:
+                return Outcome("drop", qpn)
+            if qp.retry_left == 0:
+                return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
+                                     live_psn, wqe_of_ctx, posted, timeout=True)
+            qp.retry_left -= 1
+            outcome = self.rewind(qp, live_psn, pmtu)
+            outcome.timeout = True
+            return outcome
+        if kind == "to_error":
+            if qp is None or qp.state == QPS_ERROR:
+                return Outcome("drop", qpn)
+            return self.to_error(qp, None, None, 0, 0, live_psn, wqe_of_ctx, posted)
+        assert kind == "to_reset", kind
+        if qp is None:
+            return Outcome("drop", qpn)
+        discarded = psn_diff(live_psn, qp.una)
+        self.credits += discarded
+        self.in_use -= len(qp.messages)
+        qp.messages = deque()
+        qp.una = qp.nxt = live_psn
+        qp.state = QPS_RESET
+        qp.rnr_wait = False
+        qp.nak_psn = None
+        return Outcome("reset", qpn, discarded=discarded)
+
+    def rewind(self, qp, live_psn, pmtu):
+        """Go back to the oldest unacknowledged PSN. The head stays if the rewind lands inside it."""
         rewind = qp.una
         head = qp.messages[0]
         offset = psn_diff(rewind, head.first)
@@ -249,7 +387,42 @@ class TrackingModel:
             qp.nxt = rewind
         discarded = psn_diff(live_psn, rewind)
         self.credits += discarded
-        return rewind, head.wqe_idx, offset << (7 + pmtu), discarded
+        return Outcome("rewind", qp.qpn, psn=rewind, wqe_idx=head.wqe_idx,
+                       msg_ofs=offset << (7 + pmtu), discarded=discarded, kept=bool(offset),
+                       rnr_code=None, timeout=False)
+
+    def to_error(self, qp, status, cause_idx, syndrome, psn, live_psn, wqe_of_ctx, posted,
+                 timeout=False):
+        """Error move: give back every entry and credit, then expect one completion per WQE."""
+        oldest = qp.messages[0].wqe_idx if qp.messages else wqe_of_ctx
+        discarded = psn_diff(live_psn, qp.una)
+        self.credits += discarded
+        self.in_use -= len(qp.messages)
+        qp.messages = deque()
+        qp.una = qp.nxt = live_psn
+        qp.state = QPS_ERROR
+        qp.rnr_wait = False
+        qp.nak_psn = None
+        if status is not None:
+            self.errors.append((qp.qpn, status, psn))
+        expected = self.completions[qp.qpn]
+        index = oldest
+        while index != posted[1]:
+            op, _ = posted[0][index]
+            cause = status is not None and index == cause_idx
+            expected.append({"qpn": qp.qpn, "cqn": qp.cqn, "wqe_idx": index, "opcode": op,
+                             "status": status if cause else CST_FLUSHED,
+                             "syndrome": syndrome if cause else 0})
+            index = (index + 1) % (1 << 16)
+        return Outcome("error", qp.qpn, status=status, psn=psn, idx=oldest, discarded=discarded,
+                       timeout=timeout)
+
+    def rnr_fire(self, qpn):
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS or not qp.rnr_wait:
+            return None
+        qp.rnr_wait = False
+        return bool(qp.messages)
 
     def retire(self, qp):
         message = qp.messages.popleft()
@@ -270,7 +443,7 @@ class Channel:
     def __init__(self, dut, valid, data, ready, layout):
         self.dut = dut
         self.valid = getattr(dut, valid)
-        self.data = getattr(dut, data)
+        self.data = getattr(dut, data) if data else None
         self.ready = getattr(dut, ready)
         self.layout = layout
         self.queue = deque()
@@ -284,9 +457,12 @@ class Channel:
                 self.current = self.queue.popleft()
         if self.current is not None:
             self.valid.value = 1
-            self.data.value = pack(self.layout, **self.current)
+            self.put(self.current)
         else:
             self.valid.value = 0
+
+    def put(self, record):
+        self.data.value = pack(self.layout, **record)
 
     def sample(self):
         if self.current is not None and int(self.valid.value) and int(self.ready.value):
@@ -297,6 +473,19 @@ class Channel:
         return self.current is not None or bool(self.queue)
 
 
+class FireChannel(Channel):
+    """Timer fires, driven through the testbench timer's control signals."""
+
+    def __init__(self, dut):
+        timer = dut.u_timer
+        super().__init__(timer, "tb_fire_valid", None, "fire_ready", TMR_FIRE)
+        self.timer = timer
+
+    def put(self, record):
+        self.timer.tb_fire_qpn.value = record["qpn"]
+        self.timer.tb_fire_kind.value = record["kind"]
+
+
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -304,12 +493,16 @@ class Bench:
         self.model = TrackingModel()
         self.cfg = Channel(dut, "rtx_cfg_valid", "rtx_cfg", "rtx_cfg_ready", RTX_CFG)
         self.iss = Channel(dut, "iss_valid", "iss", "iss_ready", ISSUE)
-        self.iss.hold_acks = 0
         self.ack = Channel(dut, "ack_valid", "ack", "ack_ready", ACK)
         self.rd_err = Channel(dut, "rd_err_valid", "rd_err", "rd_err_ready", RD_ERR)
-        self.channels = [self.cfg, self.iss, self.ack, self.rd_err]
+        self.fires = FireChannel(dut)
+        self.flush_recs = Channel(dut, "flush_rec_valid", "flush_rec", "flush_rec_ready",
+                                  FLUSH_REC)
+        self.channels = [self.cfg, self.iss, self.ack, self.rd_err, self.fires, self.flush_recs]
+        self.accepted = {name: deque() for name in ("cfg", "iss", "ack", "rd_err", "fire")}
         for channel in self.channels:
             channel.rng = self.rng
+        self.requesters = {}
         self.cmpl_ready_rate = 1.0
         self.cycle = 0
         self.pending = None
@@ -329,10 +522,15 @@ class Bench:
         self.hold_pending = []      # [cycles left, qpn]
         self.flush_wait = 0
         self.stats = {name: 0 for name, _ in STAT_EV}
+        self.err_events = []
         self.pmtu = {}
-        self.rewinds = []
-        self.naks_waiting = deque()
-        self.expected_rewind = None
+        self.rewinds = []           # (qpn, rewind tuple or None) of every finished NAK or timeout
+        self.outcomes = []          # every finished recovery
+        self.expected = None        # recovery under way: (outcome, marks, context)
+        self.blocks = []            # (qpn, set, read)
+        self.blocked = set()
+        self.timer_cmds = []        # (qpn, op, code)
+        self.timers = {}            # qpn -> (op, code) of the armed deadline
 
     async def start(self):
         dut = self.dut
@@ -345,6 +543,11 @@ class Bench:
         dut.qpc_rsp_valid.value = 0
         dut.qpc_rsp.value = 0
         dut.flush_ready.value = 0
+        dut.flush_rec.value = 0
+        dut.u_timer.tb_cmd_ready.value = 1
+        dut.u_timer.tb_fire_qpn.value = 0
+        dut.u_timer.tb_fire_kind.value = 0
+        dut.u_timer.tb_active.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -358,16 +561,22 @@ class Bench:
         for _ in range(cycles):
             await ReadOnly()
             for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
-                         "cmpl_valid", "credit_ret_valid"):
+                         "flush_rec_ready", "cmpl_valid", "credit_ret_valid", "block_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+            assert int(dut.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.pending = None
         for channel in self.channels:
             channel.current = None
+        for queue in self.accepted.values():
+            queue.clear()
         self.qpc_reads.clear()
         self.hold_pending = []
         self.held.clear()
+        self.blocked.clear()
+        self.timers.clear()
+        self.expected = None
         self.drive()
 
     def drive(self):
@@ -405,25 +614,34 @@ class Bench:
             "iss": self.iss.sample(),
             "ack": self.ack.sample(),
             "rd_err": self.rd_err.sample(),
+            "fire": self.fires.sample(),
+            "flush_rec": self.flush_recs.sample(),
         }
+        picks = {name: int(getattr(dut, name).value) for name in PICKS}
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
         credit = int(dut.credit_ret.value) if int(dut.credit_ret_valid.value) else None
-        recovery = {"hold": None, "qpc": None, "rsp": None, "flush": None}
+        recovery = {"hold": None, "qpc": None, "flush": None, "block": None, "timer": None}
         if int(dut.hold_valid.value):
             recovery["hold"] = unpack(HOLD, int(dut.hold.value))
         if int(dut.qpc_req_valid.value) and int(dut.qpc_req_ready.value):
             recovery["qpc"] = unpack(QPC_REQ, int(dut.qpc_req.value))
         if int(dut.flush_valid.value) and int(dut.flush_ready.value):
             recovery["flush"] = unpack(FLUSH, int(dut.flush.value))
+        if int(dut.block_valid.value):
+            recovery["block"] = (int(dut.block_qpn.value), int(dut.block_set.value),
+                                 int(dut.block_read.value))
+        timer = dut.u_timer
+        if int(timer.cmd_valid.value) and int(timer.cmd_ready.value):
+            recovery["timer"] = unpack(TMR_CMD, int(timer.cmd.value))
         stat = unpack(STAT_EV, int(dut.stat_ev.value))
-        return taken, cmpl, credit, recovery, stat
+        return taken, picks, cmpl, credit, recovery, stat
 
     def commit(self, sample):
         if sample is None:
             return
-        taken, cmpl, credit, recovery, stat = sample
+        taken, picks, cmpl, credit, recovery, stat = sample
         model = self.model
 
         hold = recovery["hold"]
@@ -436,7 +654,7 @@ class Bench:
             else:
                 assert hold["qpn"] in self.held, f"QP {hold['qpn']} released but not held"
                 self.held.discard(hold["qpn"])
-                self.rewind_done(hold["qpn"])
+                self.recovery_done(hold["qpn"])
         request = recovery["qpc"]
         if request:
             assert request["qpn"] in self.held, f"QP context access to unheld QP {request['qpn']}"
@@ -449,35 +667,70 @@ class Bench:
         if recovery["flush"]:
             flush = recovery["flush"]
             assert flush["qpn"] in self.held, f"flush of unheld QP {flush['qpn']}"
-            self.flushes.append((flush["qpn"], flush["idx"]))
+            self.flushes.append((flush["qpn"], flush["idx"], flush["mode"]))
             self.flush_wait = self.rng.randint(1, 6)
+            if flush["mode"] == FLUSH_ERROR:
+                self.prefetch_flush(flush["qpn"], flush["idx"])
+        if recovery["block"]:
+            qpn, block_set, read = recovery["block"]
+            self.blocks.append(recovery["block"])
+            if not read:
+                if block_set:
+                    self.blocked.add(qpn)
+                else:
+                    self.blocked.discard(qpn)
+        if recovery["timer"]:
+            command = recovery["timer"]
+            self.timer_cmds.append((command["qpn"], command["op"], command["code"]))
+            if command["op"] == TMR_DISARM:
+                self.timers.pop(command["qpn"], None)
+            else:
+                self.timers[command["qpn"]] = (command["op"], command["code"])
         for name, value in stat.items():
             self.stats[name] += value
+        if stat["err_valid"]:
+            self.err_events.append((stat["err_qpn"], stat["err_cause"], stat["err_psn"]))
 
-        # the design applies configuration, then issue records, then acknowledgements
-        if taken["cfg"]:
-            self.cfg.current = None
-            record = taken["cfg"]
-            model.config(record["qpn"], record["cqn"], record["psn"], record["state"])
-        if taken["iss"]:
-            self.iss.current = None
-            record = taken["iss"]
+        # records apply in the order the design picks them
+        if picks["take_cfg"]:
+            record = self.accepted["cfg"].popleft()
+            assert not (record["modify"] and record["state"] in (QPS_ERROR, QPS_RESET))
+            model.config(record["qpn"], record["cqn"], record["psn"], record["state"],
+                         record["modify"], record["retry_cnt"], record["rnr_retry"],
+                         record["timeout"])
+            self.pmtu.setdefault(record["qpn"], record["pmtu"])
+        if picks["take_append"] or picks["take_extend"] or picks["take_other"]:
+            record = self.accepted["iss"].popleft()
             model.issue(record["kind"], record["qpn"], record["wqe_idx"], record["slots"],
                         record["wqe_op"], record["first_psn"], record["last_psn"], record["done"])
+            if record["kind"] != ISS_HOLD_ACK:
+                self.checked_in(record)
             if self.on_issue:
                 self.on_issue(record)
-            if record["kind"] == ISS_HOLD_ACK:
-                self.nak_taken(record["qpn"])
-        if taken["ack"]:
-            self.ack.current = None
-            record = taken["ack"]
-            if record["syndrome"] == SYN_NAK_SEQ and not record["is_rd_rsp"]:
-                self.naks_waiting.append(record)
+        if picks["take_ack"] or picks["take_junk"]:
+            record = self.accepted["ack"].popleft()
+            if picks["take_junk"]:
+                model.naks += 1
             else:
                 model.ack(record["qpn"], record["psn"], record["syndrome"],
                           bool(record["is_rd_rsp"]))
-        if taken["rd_err"]:
-            self.rd_err.current = None
+        if picks["take_fire"]:
+            record = self.accepted["fire"].popleft()
+            assert record["kind"] == TMR_RNR
+            model.rnr_fire(record["qpn"])
+        if picks["take_rec"]:
+            self.recovery_taken(picks)
+
+        for name in ("cfg", "iss", "ack", "rd_err", "fire"):
+            if taken[name]:
+                self.accepted[name].append(taken[name])
+                channel = {"rd_err": self.rd_err, "fire": self.fires}.get(name) or getattr(self, name)
+                channel.current = None
+                if name == "fire" and self.timers.get(taken[name]["qpn"], (None,))[0] == taken[name]["kind"]:
+                    self.timers.pop(taken[name]["qpn"])
+        if taken["flush_rec"]:
+            self.flush_recs.current = None
+
         if cmpl is not None:
             expected = model.completions.get(cmpl["qpn"])
             assert expected, f"cycle {self.cycle}: unexpected completion {cmpl}"
@@ -489,35 +742,102 @@ class Bench:
             self.credits += credit
             self.credit_pulses += 1
 
-    def nak_taken(self, qpn):
-        """The hold is acknowledged: the design applies the NAK next, after the issue records."""
-        record = self.naks_waiting.popleft()
-        assert record["qpn"] == qpn, f"hold acknowledged for QP {qpn}, NAK of QP {record['qpn']}"
-        context = self.contexts.get(qpn, 0)
-        pmtu = self.pmtu.get(qpn, 1)
-        result = self.model.nak(qpn, record["psn"], field_get(context, SEND_PSN), pmtu)
-        self.expected_rewind = (qpn, result, len(self.qpc_writes), len(self.flushes), context)
+    def checked_in(self, record):
+        """The segmenter left the send state behind the record in the QP context."""
+        qpn = record["qpn"]
+        word = self.contexts.get(qpn, 0x5A5A << 300 | 0x33 << 100 | qpn)
+        word = field_set(word, SEND_PSN, psn_add(record["last_psn"], 1))
+        next_wqe = (record["wqe_idx"] + record["done"]) % (1 << 16)
+        self.contexts[qpn] = field_set(word, SEND_WQE, next_wqe)
 
-    def rewind_done(self, qpn):
-        assert self.expected_rewind and self.expected_rewind[0] == qpn, "release with no NAK"
-        _, result, writes, flushes, context = self.expected_rewind
-        self.expected_rewind = None
-        self.rewinds.append((qpn, result))
-        if result is None:
-            assert len(self.flushes) == flushes and len(self.qpc_writes) == writes
+    def prefetch_flush(self, qpn, idx):
+        """The prefetch unit in flush mode: one flush record per posted WQE from idx."""
+        requester = self.requesters.get(qpn)
+        while requester and idx != requester.wqe_idx:
+            op, slots = requester.wqes[idx]
+            self.flush_recs.queue.append({"qpn": qpn, "wqe_idx": idx, "slots": slots,
+                                          "wqe_op": op})
+            idx = (idx + 1) % (1 << 16)
+
+    def recovery_taken(self, picks):
+        """The design starts a recovery on its held QP: apply it to the model."""
+        if picks["rec_nak"]:
+            record = self.accepted["ack"].popleft()
+            event = {"kind": "nak", "qpn": record["qpn"], "psn": record["psn"],
+                     "syndrome": record["syndrome"]}
+        elif picks["rec_err"]:
+            record = self.accepted["rd_err"].popleft()
+            event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
+        elif picks["rec_fire"]:
+            record = self.accepted["fire"].popleft()
+            assert record["kind"] == TMR_ACK
+            event = {"kind": "timeout", "qpn": record["qpn"]}
+        else:
+            record = self.accepted["cfg"].popleft()
+            event = {"kind": "to_error" if record["state"] == QPS_ERROR else "to_reset",
+                     "qpn": record["qpn"]}
+        qpn = event["qpn"]
+        context = self.contexts.get(qpn, 0)
+        requester = self.requesters.get(qpn)
+        posted = (requester.wqes, requester.wqe_idx) if requester else ({}, 0)
+        outcome = self.model.recover(event, context, field_get(context, SEND_PSN),
+                                     field_get(context, SEND_WQE), self.pmtu.get(qpn, 1), posted)
+        marks = (len(self.qpc_writes), len(self.flushes), len(self.blocks), len(self.timer_cmds))
+        self.expected = (outcome, marks, context)
+
+    def recovery_done(self, qpn):
+        assert self.expected and self.expected[0].qpn == qpn, "release with no recovery"
+        outcome, marks, context = self.expected
+        self.expected = None
+        self.outcomes.append(outcome)
+        writes = self.qpc_writes[marks[0]:]
+        flushes = self.flushes[marks[1]:]
+        blocks = [b for b in self.blocks[marks[2]:] if b[0] == qpn]
+        timers = [t for t in self.timer_cmds[marks[3]:] if t[0] == qpn]
+        result = None
+        if outcome.kind == "rewind":
+            result = (outcome.psn, outcome.wqe_idx, outcome.msg_ofs, outcome.discarded)
+        if outcome.kind != "error" or not outcome.timeout:
+            self.rewinds.append((qpn, result))
+        if outcome.kind == "drop":
+            assert not writes and not flushes, f"dropped recovery of QP {qpn} acted"
             return
-        psn, wqe_idx, msg_ofs, _ = result
-        assert len(self.qpc_writes) == writes + 1, "rewind without one QP context write"
-        assert len(self.flushes) == flushes + 1, "rewind without one flush"
-        want = context
-        for place, value in ((SEND_PSN, psn), (SEND_WQE, wqe_idx), (SEND_MSG_OFS, msg_ofs),
-                             (SEND_SGE_IDX, 0), (SEND_SGE_OFS, msg_ofs)):
-            want = field_set(want, place, value)
-        got = self.qpc_writes[-1][1]
-        assert got == want, (
-            f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
-            f"ofs {field_get(got, SEND_MSG_OFS)}, expected {psn} {wqe_idx} {msg_ofs}")
-        assert self.flushes[-1] == (qpn, wqe_idx), f"flush {self.flushes[-1]}"
+        timeout = self.model.qps[qpn].timeout
+        if outcome.kind == "rewind":
+            assert len(writes) == 1, "rewind without one QP context write"
+            assert len(flushes) == 1, "rewind without one flush"
+            want = context
+            for place, value in ((SEND_PSN, outcome.psn), (SEND_WQE, outcome.wqe_idx),
+                                 (SEND_MSG_OFS, outcome.msg_ofs), (SEND_SGE_IDX, 0),
+                                 (SEND_SGE_OFS, outcome.msg_ofs)):
+                want = field_set(want, place, value)
+            got = writes[0][1]
+            assert got == want, (
+                f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
+                f"ofs {field_get(got, SEND_MSG_OFS)}, expected {outcome.psn} {outcome.wqe_idx} "
+                f"{outcome.msg_ofs}")
+            assert flushes[0] == (qpn, outcome.wqe_idx, FLUSH_REWIND), f"flush {flushes[0]}"
+            if outcome.rnr_code is not None:
+                assert blocks == [(qpn, 1, 0)], f"RNR blocks {blocks}"
+                assert timers == [(qpn, TMR_RNR, outcome.rnr_code)], f"RNR timers {timers}"
+            else:
+                assert not blocks, f"rewind blocks {blocks}"
+                want_timer = (qpn, TMR_ACK, timeout) if outcome.kept else (qpn, TMR_DISARM, 0)
+                assert timers == [want_timer], f"rewind timers {timers}, expected {want_timer}"
+            return
+        want_state = QPS_ERROR if outcome.kind == "error" else QPS_RESET
+        if outcome.kind == "error":
+            assert len(writes) == 1, "error move without one QP context write"
+            want = field_set(field_set(context, STATE, QPS_ERROR), SEND_REPLAY, 0)
+            assert writes[0][1] == want, "error move wrote more than the state"
+            assert flushes == [(qpn, outcome.idx, FLUSH_ERROR)], f"error flush {flushes}"
+            assert blocks == [(qpn, 0, 1), (qpn, 1, 0)], f"error blocks {blocks}"
+        else:
+            assert not writes, "reset move wrote the QP context"
+            assert len(flushes) == 1 and flushes[0][2] == FLUSH_RESET, f"reset flush {flushes}"
+            assert blocks == [(qpn, 0, 1), (qpn, 0, 0)], f"reset blocks {blocks}"
+        assert timers == [(qpn, TMR_DISARM, 0)], f"move timers {timers}"
+        assert self.model.qps[qpn].state == want_state
 
     async def run(self, cycles, stop=None):
         dut = self.dut
@@ -539,6 +859,7 @@ class Bench:
         return (
             not int(self.dut.active.value)
             and not any(channel.busy() for channel in self.channels)
+            and not self.hold_pending
             and all(not queue for queue in self.model.completions.values())
         )
 
@@ -548,6 +869,22 @@ class Bench:
         await self.run(8)
         assert self.model.credits == self.credits, (
             f"credits returned {self.credits}, model {self.model.credits}")
+        self.check_timers_and_blocks()
+
+    def check_timers_and_blocks(self):
+        """Quiet state: one ACK deadline per QP with entries, RNR waits and errors blocked."""
+        for qpn, qp in self.model.qps.items():
+            timer = self.timers.get(qpn)
+            if qp.state == QPS_RTS and qp.rnr_wait:
+                assert timer and timer[0] == TMR_RNR, f"QP {qpn} waits with timer {timer}"
+                assert qpn in self.blocked, f"QP {qpn} waits unblocked"
+            elif qp.state == QPS_RTS and qp.messages:
+                assert timer == (TMR_ACK, qp.timeout), f"QP {qpn} has entries, timer {timer}"
+                assert qpn not in self.blocked, f"QP {qpn} blocked"
+            elif qp.state in (QPS_RTS, QPS_ERROR, QPS_RESET):
+                assert timer is None, f"QP {qpn} in state {qp.state} with timer {timer}"
+                assert (qpn in self.blocked) == (qp.state == QPS_ERROR), (
+                    f"QP {qpn} in state {qp.state}, blocked {qpn in self.blocked}")
 
     async def wait_idle(self, limit=40):
         for index in range(limit):
@@ -564,6 +901,10 @@ class Bench:
             "implied": int(dut.cnt_implied.value),
             "rd_err": int(dut.cnt_rd_err.value),
         }
+
+    def fire(self, qpn, kind=TMR_ACK):
+        """The timer fires for the QP, as the real timer would once its deadline passed."""
+        self.fires.queue.append({"qpn": qpn, "kind": kind})
 
 
 # -----------------------------------------------------------------------------
@@ -585,16 +926,27 @@ class Requester:
         self.acked = psn            # peer's view of the oldest unacknowledged PSN
         self.reads = deque()        # (first, last) response ranges, in order
         self.ranges = deque()       # (first, last, is_read) of every record, in order
+        self.wqes = {}              # ring index -> (opcode, slots) of every posted WQE
+        self.timeout = 14
+        self.retry_cnt = 7
+        self.rnr_retry = 7
+        bench.requesters[qpn] = self
 
     def configure(self, state=QPS_RTS):
         self.bench.cfg.queue.append(
-            {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": 14, "retry_cnt": 7,
-             "rnr_retry": 7, "psn": self.psn, "state": state})
+            {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": self.timeout,
+             "retry_cnt": self.retry_cnt, "rnr_retry": self.rnr_retry, "psn": self.psn,
+             "state": state})
+
+    def modify(self, state):
+        self.bench.cfg.queue.append({"modify": 1, "qpn": self.qpn, "cqn": self.cqn, "pmtu": 1,
+                                     "psn": self.psn, "state": state})
 
     def message(self, op, packets, requests=1):
         """Queue one WQE: Send or Write of n packets, or a Read of n responses in requests."""
         rng = self.bench.rng
         slots = rng.randint(1, 4)
+        self.wqes[self.wqe_idx] = (op, slots)
         if op != WQE_READ:
             self.bench.iss.queue.append(
                 {"kind": ISS_MESSAGE, "qpn": self.qpn, "wqe_idx": self.wqe_idx, "slots": slots,
@@ -815,7 +1167,7 @@ async def test_read_retirement(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_drops(dut):
-    """Duplicate, stale and out-of-window records, NAKs, read errors and non-RTS QPs."""
+    """Duplicate, stale and out-of-window records, read errors and non-RTS QPs."""
     bench = Bench(dut, 23)
     await bench.start()
     live = Requester(bench, 9, 1, PSN_MOD - 3)
@@ -831,7 +1183,6 @@ async def test_drops(dut):
     records = [
         {"qpn": 9, "psn": PSN_MOD - 4},           # before the window
         {"qpn": 9, "psn": 3},                      # past the newest PSN
-        {"qpn": 9, "psn": PSN_MOD - 2, "syndrome": SYN_NAK_INVALID},  # NAK, counted only
         {"qpn": 9, "psn": PSN_MOD - 2},           # first message
         {"qpn": 9, "psn": PSN_MOD - 2},           # duplicate
         {"qpn": 9, "psn": 0},                      # part of the Write, across the wrap
@@ -842,13 +1193,13 @@ async def test_drops(dut):
         {"qpn": 9, "psn": 2},                      # rest of the Write
     ]
     bench.ack.queue.extend(records)
-    bench.rd_err.queue.extend([{"qpn": 9, "wqe_idx": 1}, {"qpn": 10, "wqe_idx": 0}])
+    bench.rd_err.queue.extend([{"qpn": 10, "wqe_idx": 0}, {"qpn": 11, "wqe_idx": 0}])
     await bench.drain(600)
     counters = bench.counters()
     dut._log.info("counters %s", counters)
     assert bench.got.get(9, 0) == 2
-    assert counters == {"drop": 7, "nak": 1, "implied": 0, "rd_err": 2}
-    assert bench.model.drops == 7 and bench.model.naks == 1
+    assert counters == {"drop": 7, "nak": 0, "implied": 0, "rd_err": 2}
+    assert bench.model.drops == 7 and bench.model.naks == 0
     assert bench.credits == 6
 
     # a later configuration of an idle QP starts a new PSN space
@@ -1043,14 +1394,14 @@ def set_live_psn(bench, qpn, psn):
     bench.contexts[qpn] = field_set(word, SEND_PSN, psn)
 
 
-async def nak_and_wait(bench, qpn, psn, limit=400):
+async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
     rewinds = len(bench.rewinds)
-    bench.ack.queue.append({"qpn": qpn, "psn": psn, "syndrome": SYN_NAK_SEQ})
+    bench.ack.queue.append({"qpn": qpn, "psn": psn, "syndrome": syndrome})
     done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
     dut = bench.dut
     assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
                   f"hold {int(dut.u_select.hold_state.value)}, holds {bench.holds}, "
-                  f"waiting {list(bench.naks_waiting)}, expected {bench.expected_rewind}")
+                  f"expected {bench.expected}")
     return bench.rewinds[-1][1]
 
 
@@ -1149,3 +1500,302 @@ async def test_nak_rewind(dut):
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
     assert bench.stats["retx"] == retx
     assert not bench.held and len(bench.holds) == 10
+
+
+# -----------------------------------------------------------------------------
+# Error moves, reset, retry counts, RNR and the ACK timer
+# -----------------------------------------------------------------------------
+
+
+def flushed(requester, wqe_idx, status=CST_FLUSHED, syndrome=0):
+    op, _ = requester.wqes[wqe_idx]
+    return {"qpn": requester.qpn, "cqn": requester.cqn, "wqe_idx": wqe_idx, "opcode": op,
+            "status": status, "syndrome": syndrome}
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_error_nak(dut):
+    """A remote access NAK inside a Write: SUCCESS before it, the cause, then FLUSHED."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    qp = Requester(bench, 20, 5, 1000)
+    other = Requester(bench, 21, 6, 50)
+    qp.configure()
+    other.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 2)
+    qp.message(WQE_WRITE, 4)
+    qp.message(WQE_SEND, 1)
+    other.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.timers.get(20) == (TMR_ACK, 14)
+
+    bench.ack.queue.append({"qpn": 20, "psn": 1003, "syndrome": SYN_NAK_ACCESS})
+    await bench.drain(2000)
+    completions = [c for c in bench.model.errors]
+    assert completions == [(20, CST_REMOTE_ACCESS, 1003)]
+    assert bench.err_events == bench.model.errors
+    assert bench.got.get(20, 0) == 3
+    assert bench.credits == 7
+    assert bench.stats["nak_remote_access"] == 1
+    assert 20 in bench.blocked and 20 not in bench.timers
+    assert field_get(bench.contexts[20], STATE) == QPS_ERROR
+
+    # records for the QP in error are dropped, and later WQEs are flushed
+    drops = bench.stats["drop_state"]
+    bench.ack.queue.append({"qpn": 20, "psn": 1006})
+    bench.ack.queue.append({"qpn": 20, "psn": 1006, "syndrome": SYN_NAK_SEQ})
+    await bench.drain(400)
+    assert bench.stats["drop_state"] == drops + 2
+    qp.wqes[3] = (WQE_WRITE, 2)
+    qp.wqe_idx = 4
+    bench.model.completions[20].append(flushed(qp, 3))
+    bench.flush_recs.queue.append({"qpn": 20, "wqe_idx": 3, "slots": 2, "wqe_op": WQE_WRITE})
+    # a flush record of a QP not in error completes nothing
+    bench.flush_recs.queue.append({"qpn": 21, "wqe_idx": 0, "slots": 1, "wqe_op": WQE_SEND})
+    await bench.drain(400)
+    assert bench.got.get(20, 0) == 4 and bench.got.get(21, 0) == 0
+    bench.ack.queue.append({"qpn": 21, "psn": 50})
+    await bench.drain(400)
+    check_all_completed(bench, [qp, other])
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_read_error(dut):
+    """A payload read error on the second of three WQEs, and one for a QP already in error."""
+    bench = Bench(dut, 52)
+    await bench.start()
+    qp = Requester(bench, 22, 7, PSN_MOD - 2)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    qp.message(WQE_WRITE, 3)
+    qp.message(WQE_SEND, 2)
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 22, "psn": PSN_MOD - 2})
+    await bench.drain(400)
+    assert bench.got.get(22, 0) == 1
+
+    bench.rd_err.queue.append({"qpn": 22, "wqe_idx": 1})
+    await bench.drain(2000)
+    assert bench.model.errors == [(22, CST_LOCAL_ACCESS, PSN_MOD - 1)]
+    assert bench.err_events == bench.model.errors
+    assert bench.flushes[-1] == (22, 1, FLUSH_ERROR)
+    bench.rd_err.queue.append({"qpn": 22, "wqe_idx": 2})
+    await bench.drain(400)
+    assert len(bench.err_events) == 1
+    check_all_completed(bench, [qp])
+    assert bench.credits == 6
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_modify_error_during_nak(dut):
+    """A MODIFY to ERROR waits for a sequence NAK's rewind, then flushes with no cause."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    qp = Requester(bench, 24, 8, 3000)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 2)
+    qp.message(WQE_WRITE, 3)
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+
+    bench.hold_delay = (40, 40)
+    bench.ack.queue.append({"qpn": 24, "psn": 3003, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    qp.modify(QPS_ERROR)
+    await bench.drain(2000)
+    assert [o.kind for o in bench.outcomes] == ["rewind", "error"]
+    assert bench.model.errors == [] and bench.err_events == []
+    assert bench.got.get(24, 0) == 3
+    assert [c for c in bench.flushes] == [(24, 1, FLUSH_REWIND), (24, 1, FLUSH_ERROR)]
+    assert bench.credits == 6
+
+    # a second MODIFY to ERROR finds the QP in error and does nothing
+    qp.modify(QPS_ERROR)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and len(bench.flushes) == 2
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_modify_reset(dut):
+    """RESET with outstanding PSNs gives their credits back with no completions."""
+    bench = Bench(dut, 54)
+    await bench.start()
+    qp = Requester(bench, 26, 9, 4000)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_WRITE, 4)
+    qp.message(WQE_READ, 3)
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 26, "psn": 4001})
+    await bench.drain(400)
+    assert bench.credits == 2
+
+    qp.modify(QPS_RESET)
+    await bench.drain(2000)
+    assert bench.outcomes[-1].kind == "reset"
+    assert bench.credits == 7 and bench.got.get(26, 0) == 0
+    assert bench.model.in_use == 0
+    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the reset"
+
+    # written again, the QP starts a new PSN space
+    qp.psn = 5000
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    await bench.run(20)
+    bench.ack.queue.append({"qpn": 26, "psn": 5000})
+    await bench.drain(400)
+    assert bench.got.get(26, 0) == 1
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_retry_exhaustion(dut):
+    """Sequence NAKs use up the retry count, an ACK of new PSNs reloads it, copies are dropped."""
+    bench = Bench(dut, 55)
+    await bench.start()
+    qp = Requester(bench, 28, 10, 6000)
+    qp.retry_cnt = 2
+    qp.configure()
+    reload = Requester(bench, 29, 11, 100)
+    reload.retry_cnt = 1
+    reload.configure()
+    await bench.run(5)
+    qp.message(WQE_WRITE, 8)
+    reload.message(WQE_WRITE, 8)
+    await bench.drain(400)
+
+    # two rewinds inside the Write, a copy of the second, then no retry left
+    assert (await nak_and_wait(bench, 28, 6001))[0] == 6001
+    set_live_psn(bench, 28, 6008)
+    assert (await nak_and_wait(bench, 28, 6003))[0] == 6003
+    set_live_psn(bench, 28, 6008)
+    assert await nak_and_wait(bench, 28, 6003) is None
+    await nak_and_wait(bench, 28, 6005)
+    await bench.drain(2000)
+    assert bench.model.errors == [(28, CST_RETRY_EXCEEDED, 6005)]
+    assert bench.err_events == bench.model.errors
+    assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] == 1
+    check_all_completed(bench, [qp])
+
+    # one retry: NAK, ACK of new PSNs, NAK again, and the QP stays up
+    assert (await nak_and_wait(bench, 29, 102))[0] == 102
+    set_live_psn(bench, 29, 108)
+    bench.ack.queue.append({"qpn": 29, "psn": 103})
+    await bench.drain(400)
+    assert (await nak_and_wait(bench, 29, 105))[0] == 105
+    set_live_psn(bench, 29, 108)
+    bench.ack.queue.append({"qpn": 29, "psn": 107})
+    await bench.drain(400)
+    assert len(bench.model.errors) == 1
+    check_all_completed(bench, [qp, reload])
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_rnr(dut):
+    """RNR NAK: rewind, block and RNR timer, unblock on the fire, then RNR retries run out."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    qp = Requester(bench, 32, 12, 8000)
+    qp.rnr_retry = 1
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    qp.message(WQE_WRITE, 3)
+    await bench.drain(400)
+
+    rewind = await nak_and_wait(bench, 32, 8002, syndrome=SYN_RNR | 5)
+    assert rewind[0] == 8002 and rewind[3] == 2
+    await bench.drain(400)
+    assert bench.got.get(32, 0) == 1
+    assert bench.stats["nak_rnr"] == 1 and bench.stats["rnr_wait"] == 1
+    assert bench.timers.get(32) == (TMR_RNR, 5) and 32 in bench.blocked
+
+    # a stale ACK fire during the wait changes nothing, the RNR fire unblocks
+    bench.fire(32, TMR_ACK)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and 32 in bench.blocked
+    bench.fire(32, TMR_RNR)
+    await bench.drain(400)
+    assert 32 not in bench.blocked and bench.timers.get(32) == (TMR_ACK, 14)
+
+    # the RNR retry count is spent
+    set_live_psn(bench, 32, 8004)
+    await nak_and_wait(bench, 32, 8002, syndrome=SYN_RNR | 9)
+    await bench.drain(2000)
+    assert bench.model.errors == [(32, CST_RNR_EXCEEDED, 8002)]
+    assert bench.err_events == bench.model.errors
+    check_all_completed(bench, [qp])
+    bench.fire(32, TMR_RNR)
+    await bench.drain(400)
+    assert 32 in bench.blocked
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_timer(dut):
+    """ACK timer arm, re-arm and disarm, a timeout rewind, stale fires and timeouts running out."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    qp = Requester(bench, 34, 13, 9000)
+    qp.timeout = 10
+    qp.configure()
+    short = Requester(bench, 35, 14, 300)
+    short.retry_cnt = 1
+    short.configure()
+    await bench.run(5)
+
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.timer_cmds == [(34, TMR_ACK, 10)]
+    qp.message(WQE_SEND, 2)
+    await bench.drain(400)
+    assert len(bench.timer_cmds) == 1
+    bench.ack.queue.append({"qpn": 34, "psn": 9000})
+    await bench.drain(400)
+    assert bench.timer_cmds[-1] == (34, TMR_ACK, 10) and len(bench.timer_cmds) == 2
+    bench.ack.queue.append({"qpn": 34, "psn": 9002})
+    await bench.drain(400)
+    assert bench.timer_cmds[-1] == (34, TMR_DISARM, 0)
+
+    # a stale fire with nothing outstanding is dropped
+    bench.fire(34, TMR_ACK)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and bench.stats["timeout"] == 0
+
+    # a timeout goes back to the oldest unacknowledged PSN
+    first = qp.psn
+    plan = [(WQE_SEND, 3), (WQE_WRITE, 2)]
+    wqes = []
+    for op, packets in plan:
+        start = qp.psn
+        qp.message(op, packets)
+        wqes.append((op, start, psn_add(start, packets - 1), bench.iss.queue[-1]["slots"]))
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 34, "psn": first})
+    await bench.drain(400)
+    bench.fire(34, TMR_ACK)
+    await bench.drain(2000)
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.psn == first + 1 and outcome.timeout
+    assert bench.stats["timeout"] == 1 and bench.stats["retx"] == 4
+    replay(qp, wqes, bench.rewinds[-1][1])
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 34, "psn": psn_add(qp.psn, -1)})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+
+    # timeouts with one retry: a rewind, then the error
+    short.message(WQE_SEND, 2)
+    await bench.drain(400)
+    bench.fire(35, TMR_ACK)
+    await bench.drain(2000)
+    replay(short, [(WQE_SEND, 300, 301, 1)], bench.rewinds[-1][1])
+    await bench.drain(400)
+    bench.fire(35, TMR_ACK)
+    await bench.drain(2000)
+    assert bench.model.errors == [(35, CST_RETRY_EXCEEDED, 300)]
+    assert bench.err_events == bench.model.errors
+    assert bench.stats["timeout"] == 3
+    check_all_completed(bench, [short])
