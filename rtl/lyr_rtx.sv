@@ -125,7 +125,7 @@ module lyr_rtx
     logic [PSN_W-1:0] nak_psn;
   } retry_t;
 
-  localparam int CFG_FIELDS_W = 5 + 3 + 3 + 5 + 3 + CQN_W + 3;
+  localparam int CFG_FIELDS_W = 5 + 5 + 3 + 3 + 5 + 3 + CQN_W + 3;
   localparam int LIST_W = 2 * PSN_W + 2 * PTR_W + 1 + CNT_W;
   localparam int SPARE_W = ROW_W - CFG_FIELDS_W - LIST_W - $bits(
       entry_head_t
@@ -148,6 +148,7 @@ module lyr_rtx
     logic [PTR_W-1:0]   tail;
     logic [PTR_W-1:0]   head;
     logic               empty;
+    logic [4:0]         reads;       // Read requests in the list
     logic [4:0]         max_rd;
     logic [2:0]         rnr_retry;
     logic [2:0]         retry_cnt;
@@ -291,6 +292,13 @@ module lyr_rtx
   logic       [ PSN_W-1:0] rel_psn_plus;
   logic       [ PSN_W-1:0] rel_span;
   logic       [ PSN_W-1:0] una_minus_one;
+  logic                    read_request;
+  logic       [       4:0] reads_issued;
+  logic       [       4:0] reads_left;
+  logic       [       4:0] read_limit;
+  logic       [       4:0] read_limit_q;
+  logic                    gate_after_issue;
+  logic                    gate_after_walk;
 
   logic                    state_drop;
   logic                    rec_is_nak;
@@ -518,6 +526,8 @@ module lyr_rtx
   logic                         walk_busy;
   logic                         walk_read;
   logic        [     PTR_W-1:0] walk_addr;
+  logic                         retire_done;
+  logic                         read_freed;
   logic                         retire;
   entry_head_t                  retire_entry;
   logic                         stop;
@@ -564,6 +574,7 @@ module lyr_rtx
       .link_rdata   (link_rdata),
       .cmpl_count   (cmpl_count),
       .retire       (retire),
+      .retire_done  (retire_done),
       .retire_entry (retire_entry),
       .stop         (stop),
       .implied      (implied),
@@ -572,6 +583,7 @@ module lyr_rtx
       .una_new      (una_abs),
       .retired_any  (retired_any),
       .retired_cnt  (retired_cnt),
+      .read_freed   (read_freed),
       .chain_last   (chain_last),
       .new_head     (new_head),
       .new_empty    (new_empty)
@@ -605,6 +617,10 @@ module lyr_rtx
     if (take_append || take_extend || take_cfg || take_ack || take_rec || take_fire || take_flush) begin
       row_ce = 1'b1;
     end
+    if (take_append || take_extend) begin
+      link_ce   = free_len != '0;
+      link_addr = free_head;
+    end
     if (take_append) begin
       pool_ce                   = 1'b1;
       pool_we                   = 1'b1;
@@ -615,8 +631,6 @@ module lyr_rtx
       pool_wdata.head.first_psn = iss_head.first_psn;
       pool_wdata.last_psn       = iss_head.last_psn;
       pool_wdata.done           = iss_head.done;
-      link_ce                   = free_len != '0;
-      link_addr                 = free_head;
     end
 
     // write the updated row
@@ -625,7 +639,7 @@ module lyr_rtx
       row_we    = 1'b1;
       row_addr  = row_key;
       row_wdata = row_update;
-      if (job == JOB_APPEND && !list_was_empty) begin
+      if ((job == JOB_APPEND || job == JOB_EXTEND) && !list_was_empty) begin
         link_ce    = 1'b1;
         link_we    = 1'b1;
         link_addr  = row_rdata.tail;
@@ -634,7 +648,7 @@ module lyr_rtx
       if (job == JOB_EXTEND) begin
         pool_ce             = 1'b1;
         pool_we             = 1'b1;
-        pool_addr           = row_rdata.tail;
+        pool_addr           = alloc_ptr;
         pool_wdata.head     = row_rdata.tail_entry;
         pool_wdata.last_psn = iss_head.last_psn;
         pool_wdata.done     = iss_head.done;
@@ -719,27 +733,39 @@ module lyr_rtx
   // Row updates
   // ===========================================================================
 
-  assign alloc_next     = (free_len != '0) ? free_head : PTR_W'(fresh);
+  assign alloc_next = (free_len != '0) ? free_head : PTR_W'(fresh);
+
+  // Read requests in the list, against the QP's limit (0 stands for 16)
+  assign read_request = iss_head.wqe_op == 2'(WQE_READ);
+  assign reads_issued = (list_was_empty ? '0 : row_rdata.reads) + 5'(read_request);
+  assign reads_left = row_q.reads - 5'(read_freed);
+  assign read_limit = (row_rdata.max_rd == '0) ? 5'd16 : row_rdata.max_rd;
+  assign read_limit_q = (row_q.max_rd == '0) ? 5'd16 : row_q.max_rd;
+  assign gate_after_issue = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)
+      && read_request && reads_issued < read_limit;
+  assign gate_after_walk = state == ST_FINISH && read_freed && reads_left < read_limit_q;
   assign list_was_empty = !known_q || row_rdata.empty;
 
   always_comb begin
     row_update = row_rdata;
     unique case (job)
-      JOB_APPEND: begin
+      JOB_APPEND, JOB_EXTEND: begin
         if (list_was_empty) begin
           row_update.head = alloc_ptr;
           if (!known_q) row_update.una = iss_head.first_psn;
         end
-        row_update.tail                 = alloc_ptr;
-        row_update.empty                = 1'b0;
-        row_update.count                = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
-        row_update.nxt                  = psn_plus;
-        row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
-        row_update.tail_entry.slots     = iss_head.slots;
-        row_update.tail_entry.op        = iss_head.wqe_op;
-        row_update.tail_entry.first_psn = iss_head.first_psn;
+        row_update.tail  = alloc_ptr;
+        row_update.empty = 1'b0;
+        row_update.count = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
+        row_update.nxt   = psn_plus;
+        row_update.reads = reads_issued;
+        if (job == JOB_APPEND) begin
+          row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
+          row_update.tail_entry.slots     = iss_head.slots;
+          row_update.tail_entry.op        = iss_head.wqe_op;
+          row_update.tail_entry.first_psn = iss_head.first_psn;
+        end
       end
-      JOB_EXTEND: row_update.nxt = psn_plus;
       JOB_CONFIG: begin
         if (cfg_head.modify) begin
           row_update.state = cfg_head.state;
@@ -761,7 +787,7 @@ module lyr_rtx
           row_update.retry.rnr_left   = cfg_head.rnr_retry;
         end
       end
-      default:    ;
+      default: ;
     endcase
   end
 
@@ -773,6 +799,7 @@ module lyr_rtx
       row_finish.head  = new_head;
       row_finish.empty = new_empty;
       row_finish.count = row_q.count - retired_cnt;
+      row_finish.reads = reads_left;
     end
     if (job == JOB_ACK && rel_una != '0) begin
       row_finish.retry.retry_left = row_q.retry_cnt;
@@ -821,7 +848,8 @@ module lyr_rtx
   end
 
   always_comb begin
-    row_trunc = row_rewound;
+    row_trunc       = row_rewound;
+    row_trunc.reads = '0;
     if (move_any) begin
       row_trunc                 = row_q;
       row_trunc.empty           = 1'b1;
@@ -830,6 +858,7 @@ module lyr_rtx
       row_trunc.nxt             = live_psn;
       row_trunc.state           = move_reset ? QPS_RESET : QPS_ERROR;
       row_trunc.cause           = move_reset ? '0 : cause_new;
+      row_trunc.reads           = '0;
       row_trunc.retry.rnr_wait  = 1'b0;
       row_trunc.retry.nak_valid = 1'b0;
     end else if (rec_kind == REC_RNR) begin
@@ -945,7 +974,7 @@ module lyr_rtx
           : ((take_append || take_extend) ? iss_head.last_psn : ack_head.psn) + 1'b1;
       walk_psn <= take_rec ? ack_head.psn - 1'b1 : ack_head.psn;
       alloc_ptr <= alloc_next;
-      alloc_popped <= take_append && free_len != '0;
+      alloc_popped <= (take_append || take_extend) && free_len != '0;
       if (take_rec) begin
         rec_psn      <= ack_head.psn;
         rec_syndrome <= ack_head.syndrome;
@@ -988,7 +1017,7 @@ module lyr_rtx
       free_len  <= '0;
       fresh     <= '0;
     end else begin
-      if (take_append) begin
+      if (take_append || take_extend) begin
         if (free_len != '0) free_len <= free_len - 1'b1;
         else fresh <= fresh + 1'b1;
       end
@@ -1012,7 +1041,7 @@ module lyr_rtx
   // status for the cause WQE and FLUSHED for every other one.
   assign flush_hit   = known_q && row_rdata.state == QPS_ERROR;
   assign flush_match = row_rdata.cause.valid && row_rdata.cause.wqe_idx == flush_q.wqe_idx;
-  assign cmpl_push   = retire || state == ST_FLUSH && flush_hit;
+  assign cmpl_push   = retire && retire_done || state == ST_FLUSH && flush_hit;
   assign cmpl_room   = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
 
   always_comb begin
@@ -1081,7 +1110,7 @@ module lyr_rtx
     tmr_push_cmd.qpn  = row_key;
     tmr_push_cmd.op   = TMR_ACK;
     tmr_push_cmd.code = row_q.timeout;
-    if (state == ST_WRITE && job == JOB_APPEND) begin
+    if (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)) begin
       tmr_push          = list_was_empty && known_q && !row_rdata.retry.rnr_wait;
       tmr_push_cmd.code = row_rdata.timeout;
     end
@@ -1177,11 +1206,12 @@ module lyr_rtx
       block_two        = 1'b1;
       block_second.set = move_error;
     end
-    if (state == ST_TRUNC && !move_any && rec_kind == REC_RNR) begin
+    if (state == ST_TRUNC && !move_any) begin
       block_load       = 1'b1;
-      block_first.read = 1'b0;
-      block_first.set  = 1'b1;
+      block_two        = rec_kind == REC_RNR;
+      block_second.set = 1'b1;
     end
+    if (gate_after_issue || gate_after_walk) block_load = 1'b1;
     if (fire_write) begin
       block_load       = 1'b1;
       block_first.read = 1'b0;
@@ -1321,8 +1351,8 @@ module lyr_rtx
 
   a_extend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_EXTEND |-> known_q && !row_rdata.empty
-          && row_rdata.tail_entry.op == 2'(WQE_READ) && iss_head.first_psn == row_rdata.nxt)
+      state == ST_WRITE && job == JOB_EXTEND |-> known_q && row_rdata.tail_entry.op == 2'(WQE_READ)
+          && row_rdata.tail_entry.wqe_idx == iss_head.wqe_idx && iss_head.first_psn == row_rdata.nxt)
   else $error("lyr_rtx: Read extension of QP %0d without an open Read", row_key);
 
   a_known_append :

@@ -273,7 +273,7 @@ module lyr_rtx_select
   logic rec_ready;
   logic ack_free;
 
-  assign iss_blocked = iss_head.kind == ISS_MESSAGE && !entry_avail;
+  assign iss_blocked = (iss_head.kind == ISS_MESSAGE || iss_head.kind == ISS_READ) && !entry_avail;
   assign rec_ready = hold_state == HOLD_HELD;
 
   assign take_cfg = pick && room && cfg_head_valid && !cfg_move;

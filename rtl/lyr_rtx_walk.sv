@@ -38,6 +38,7 @@ module lyr_rtx_walk
     // retired entries
     input  logic  [CMPL_CNT_W-1:0] cmpl_count,
     output logic                   retire,
+    output logic                   retire_done,
     output head_t                  retire_entry,
 
     // result, valid from the cycle after stop
@@ -48,6 +49,7 @@ module lyr_rtx_walk
     output logic [PSN_W-1:0] una_new,
     output logic             retired_any,
     output logic [CNT_W-1:0] retired_cnt,
+    output logic             read_freed,
     output logic [PTR_W-1:0] chain_last,
     output logic [PTR_W-1:0] new_head,
     output logic             new_empty
@@ -84,6 +86,7 @@ module lyr_rtx_walk
   // ===========================================================================
 
   logic                entry_read;
+  logic                spent;
   logic                covered;
   logic                at_last;
   logic                expected;
@@ -94,7 +97,10 @@ module lyr_rtx_walk
   logic    [PSN_W-1:0] rel_una_next;
   logic    [PSN_W-1:0] una_next;
 
+  // A Read request rewound inside its range keeps only responses already
+  // received, so it is spent and leaves the list when the walk reaches it.
   assign entry_read = w2.head.op == OP_READ;
+  assign spent      = entry_read && w2.rel_last_plus == '0;
   assign covered    = w2.rel_last <= rel_psn;
   assign at_last    = w2.rel_last == rel_psn;
   assign expected   = rel_psn == rel_una;
@@ -118,10 +124,13 @@ module lyr_rtx_walk
       end else begin
         bad_here = 1'b1;
       end
+    end else if (spent) begin
+      retire_here = 1'b1;
+      carry_on    = !w2.tail;
     end else if (is_rsp && expected) begin
       rel_una_next = rel_psn_plus;
       una_next     = psn_plus;
-      retire_here  = at_last && w2.done;
+      retire_here  = at_last;
     end else begin
       implied_here = 1'b1;
     end
@@ -129,6 +138,7 @@ module lyr_rtx_walk
 
   assign stop         = w2_valid && !carry_on;
   assign retire       = w2_valid && retire_here;
+  assign retire_done  = w2.done;
   assign retire_entry = w2.head;
   assign implied      = w2_valid && implied_here;
   assign bad_rsp      = w2_valid && bad_here;
@@ -219,6 +229,7 @@ module lyr_rtx_walk
       una_new     <= '0;
       retired_any <= 1'b0;
       retired_cnt <= '0;
+      read_freed  <= 1'b0;
       chain_last  <= '0;
       new_head    <= '0;
       new_empty   <= 1'b0;
@@ -227,15 +238,17 @@ module lyr_rtx_walk
       una_new     <= una;
       retired_any <= 1'b0;
       retired_cnt <= '0;
+      read_freed  <= 1'b0;
     end else if (w2_valid) begin
       rel_una <= rel_una_next;
       una_new <= una_next;
       if (retire_here) begin
         retired_any <= 1'b1;
         retired_cnt <= retired_cnt + 1'b1;
-        chain_last  <= w2.ptr;
-        new_head    <= w2.next;
-        new_empty   <= w2.tail;
+        if (entry_read && !spent) read_freed <= 1'b1;
+        chain_last <= w2.ptr;
+        new_head   <= w2.next;
+        new_empty  <= w2.tail;
       end
     end
   end

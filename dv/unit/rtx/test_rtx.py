@@ -166,6 +166,7 @@ class QpModel:
         self.timeout = timeout
         self.nak_psn = None
         self.rnr_wait = False
+        self.tail = None            # head fields of the newest message
 
 
 class Outcome:
@@ -225,14 +226,14 @@ class TrackingModel:
         qp = self.qps[qpn]
         assert first == qp.nxt, f"QP {qpn}: record starts at {first}, expected {qp.nxt}"
         if kind == ISS_MESSAGE:
-            qp.messages.append(Message(wqe_idx, op, slots, first, last, done))
-            self.in_use += 1
-            self.peak = max(self.peak, self.in_use)
+            qp.tail = (wqe_idx, op, slots, first)
         else:
-            tail = qp.messages[-1]
-            assert tail.op == WQE_READ and not tail.done
-            tail.last = last
-            tail.done = done
+            # a further Read request takes an entry of its own, named by the message's head
+            assert qp.tail[1] == WQE_READ and qp.tail[0] == wqe_idx
+            wqe_idx, op, slots, first = qp.tail
+        qp.messages.append(Message(wqe_idx, op, slots, first, last, done))
+        self.in_use += 1
+        self.peak = max(self.peak, self.in_use)
         qp.nxt = psn_add(last, 1)
 
     def ack(self, qpn, psn, syndrome=0, is_rsp=False, reload=True):
@@ -248,6 +249,11 @@ class TrackingModel:
         start = qp.una
         while qp.messages:
             message = qp.messages[0]
+            if message.op == WQE_READ and psn_add(message.last, 1) == qp.una:
+                # a Read request rewound inside its range has all it will get
+                qp.messages.popleft()
+                self.in_use -= 1
+                continue
             ends = psn_diff(message.last, start) <= offset
             if message.op != WQE_READ:
                 if ends:
@@ -267,6 +273,9 @@ class TrackingModel:
                 qp.una = psn_add(psn, 1)
                 if psn == message.last and message.done:
                     self.retire(qp)
+                elif psn == message.last:
+                    qp.messages.popleft()
+                    self.in_use -= 1
             else:
                 self.implied += 1
             break
@@ -375,6 +384,7 @@ class TrackingModel:
         self.in_use -= len(qp.messages)
         if offset:
             qp.messages = deque([head])
+            qp.tail = (head.wqe_idx, head.op, head.slots, head.first)
             self.in_use += 1
             if head.op == WQE_READ:
                 head.last = psn_add(rewind, -1)
@@ -818,10 +828,10 @@ class Bench:
                 f"{outcome.msg_ofs}")
             assert flushes[0] == (qpn, outcome.wqe_idx, FLUSH_REWIND), f"flush {flushes[0]}"
             if outcome.rnr_code is not None:
-                assert blocks == [(qpn, 1, 0)], f"RNR blocks {blocks}"
+                assert blocks == [(qpn, 0, 1), (qpn, 1, 0)], f"RNR blocks {blocks}"
                 assert timers == [(qpn, TMR_RNR, outcome.rnr_code)], f"RNR timers {timers}"
             else:
-                assert not blocks, f"rewind blocks {blocks}"
+                assert blocks == [(qpn, 0, 1)], f"rewind blocks {blocks}"
                 want_timer = (qpn, TMR_ACK, timeout) if outcome.kept else (qpn, TMR_DISARM, 0)
                 assert timers == [want_timer], f"rewind timers {timers}, expected {want_timer}"
             return
@@ -930,13 +940,14 @@ class Requester:
         self.timeout = 14
         self.retry_cnt = 7
         self.rnr_retry = 7
+        self.max_rd = 0
         bench.requesters[qpn] = self
 
     def configure(self, state=QPS_RTS):
         self.bench.cfg.queue.append(
             {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": self.timeout,
-             "retry_cnt": self.retry_cnt, "rnr_retry": self.rnr_retry, "psn": self.psn,
-             "state": state})
+             "retry_cnt": self.retry_cnt, "rnr_retry": self.rnr_retry, "max_rd": self.max_rd,
+             "psn": self.psn, "state": state})
 
     def modify(self, state):
         self.bench.cfg.queue.append({"modify": 1, "qpn": self.qpn, "cqn": self.cqn, "pmtu": 1,
@@ -1799,3 +1810,90 @@ async def test_ack_timer(dut):
     assert bench.err_events == bench.model.errors
     assert bench.stats["timeout"] == 3
     check_all_completed(bench, [short])
+
+
+# -----------------------------------------------------------------------------
+# Read limit
+# -----------------------------------------------------------------------------
+
+
+def gate_clears(bench, qpn):
+    return sum(1 for b in bench.blocks if b == (qpn, 0, 1))
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_read_limit(dut):
+    """Read requests counted per QP: the gate opens below max_rd, on issue or on the last response."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    qp = Requester(bench, 40, 15, 100)
+    qp.max_rd = 2
+    qp.configure()
+    await bench.run(5)
+
+    qp.message(WQE_READ, 2)
+    await bench.drain(400)
+    assert gate_clears(bench, 40) == 1
+    qp.message(WQE_READ, 3, requests=2)
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert gate_clears(bench, 40) == 1, "gate opened at the limit"
+
+    responses = [(100, 1), (101, 1), (102, 1), (103, 2), (104, 3)]
+    for psn, clears in responses:
+        bench.ack.queue.append({"qpn": 40, "psn": psn, "is_rd_rsp": 1})
+        await bench.drain(400)
+        assert gate_clears(bench, 40) == clears, f"after the response at {psn}"
+    assert bench.got.get(40, 0) == 2
+    bench.ack.queue.append({"qpn": 40, "psn": 105})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert int(dut.free_len.value) == int(dut.fresh.value)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_split_read_rewind(dut):
+    """A sequence NAK inside the second request of a split Read, then the Read completes once."""
+    bench = Bench(dut, 62)
+    await bench.start()
+    qp = Requester(bench, 42, 16, PSN_MOD - 3)
+    qp.configure()
+    await bench.run(5)
+    first = qp.psn
+    qp.message(WQE_READ, 6, requests=3)
+    records = [r for r in bench.iss.queue if r["qpn"] == 42]
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.model.in_use == 4
+
+    # responses up to the middle of the second request, then a NAK two further on
+    second = records[1]["first_psn"]
+    psn = first
+    while psn != psn_add(second, 1):
+        bench.ack.queue.append({"qpn": 42, "psn": psn, "is_rd_rsp": 1})
+        psn = psn_add(psn, 1)
+    await bench.drain(400)
+    rewind = await nak_and_wait(bench, 42, psn_add(second, 1))
+    assert rewind[0] == psn_add(second, 1) and rewind[1] == 0
+    assert rewind[2] == psn_diff(rewind[0], first) * 256
+    await bench.drain(400)
+
+    # the segmenter asks for the rest in one request, and the Send follows
+    qp.psn = rewind[0]
+    last = psn_add(first, 5)
+    bench.iss.queue.append({"kind": ISS_READ, "qpn": 42, "wqe_idx": 0, "slots": records[0]["slots"],
+                            "wqe_op": WQE_READ, "first_psn": qp.psn, "last_psn": last, "done": 1})
+    bench.iss.queue.append({"kind": ISS_MESSAGE, "qpn": 42, "wqe_idx": 1,
+                            "slots": qp.wqes[1][1], "wqe_op": WQE_SEND,
+                            "first_psn": psn_add(last, 1), "last_psn": psn_add(last, 1),
+                            "done": 1})
+    await bench.drain(400)
+    psn = rewind[0]
+    while psn != psn_add(last, 1):
+        bench.ack.queue.append({"qpn": 42, "psn": psn, "is_rd_rsp": 1})
+        psn = psn_add(psn, 1)
+    bench.ack.queue.append({"qpn": 42, "psn": psn})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert bench.model.in_use == 0
+    assert int(dut.free_len.value) == int(dut.fresh.value)
