@@ -116,6 +116,25 @@ module lyr_rtx
     logic [WIDX_W-1:0] wqe_idx;
   } cause_t;
 
+  // replay state, kept while the QP is in RTS
+  typedef struct packed {
+    logic             replay;   // records may name PSNs not sent again yet
+    logic             ignore;   // out-of-order records wait for the expected response
+    logic [PSN_W-1:0] horizon;
+    logic [PSN_W-1:0] live;     // one past the newest PSN sent
+  } replay_t;
+
+  typedef struct packed {
+    logic [$bits(replay_t)-$bits(cause_t)-1:0] pad;
+    cause_t                                    cause;
+  } error_t;
+
+  // A QP in error keeps its cause where a QP in RTS keeps its replay.
+  typedef union packed {
+    replay_t run;
+    error_t  fail;
+  } mode_t;
+
   // retry state
   typedef struct packed {
     logic [2:0]       retry_left;
@@ -130,7 +149,7 @@ module lyr_rtx
   localparam int SPARE_W = ROW_W - CFG_FIELDS_W - LIST_W - $bits(
       entry_head_t
   ) - $bits(
-      cause_t
+      mode_t
   ) - $bits(
       retry_t
   );
@@ -140,7 +159,7 @@ module lyr_rtx
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
     retry_t             retry;
-    cause_t             cause;
+    mode_t              mode;
     logic [CNT_W-1:0]   count;       // entries in the list
     entry_head_t        tail_entry;
     logic [PSN_W-1:0]   nxt;         // one past the newest tracked PSN
@@ -224,6 +243,7 @@ module lyr_rtx
     ST_IDLE,
     ST_WRITE,
     ST_CHECK,
+    ST_BOUND,
     ST_DECIDE,
     ST_WALK,
     ST_FINISH,
@@ -243,7 +263,8 @@ module lyr_rtx
     JOB_ACK,
     JOB_REC,
     JOB_FIRE,
-    JOB_FLUSH
+    JOB_FLUSH,
+    JOB_LIVE
   } job_e;
 
   // recovery kinds, one per held QP
@@ -254,7 +275,8 @@ module lyr_rtx
     REC_RD_ERR,
     REC_TIMEOUT,
     REC_TO_ERROR,
-    REC_TO_RESET
+    REC_TO_RESET,
+    REC_IMPLIED
   } rec_kind_e;
 
   state_e                  state;
@@ -266,8 +288,27 @@ module lyr_rtx
   qp_row_t                 row_trunc;
   qp_row_t                 row_fired;
   logic                    list_was_empty;
-  logic                    walk_drop;
+  logic                    replay_on;
+  logic                    clamp;
+  logic                    clamped;
   logic                    window_hit;
+  logic       [ PSN_W-1:0] walk_psn_plus;
+  logic                    nak_window;
+  logic                    rsp_beyond;
+  logic                    ack_void;
+  logic                    walk_implied;
+  logic                    ack_implied;
+  logic                    implied_set;
+  logic                    implied_ack;
+  logic                    seq_like;
+  logic                    start_replay;
+  logic                    replay_after;
+  logic       [ PSN_W-1:0] horizon_new;
+  logic       [ PSN_W-1:0] horizon_q;
+  logic       [ PSN_W-1:0] rel_live;
+  logic       [ PSN_W-1:0] rel_horizon;
+
+  logic                    walk_drop;
   logic       [NUM_QP-1:0] known;
   logic                    known_q;
   qp_row_t                 row_q;
@@ -292,6 +333,9 @@ module lyr_rtx
   logic       [ PSN_W-1:0] rel_psn_plus;
   logic       [ PSN_W-1:0] rel_span;
   logic       [ PSN_W-1:0] una_minus_one;
+  logic                    live_cut;
+  logic       [ PSN_W-1:0] horizon_gap;
+  logic       [ PSN_W-1:0] live_next;
   logic                    read_request;
   logic       [       4:0] reads_issued;
   logic       [       4:0] reads_left;
@@ -346,6 +390,8 @@ module lyr_rtx
   logic                    take_append;
   logic                    take_extend;
   logic                    take_other;
+  logic                    take_live;
+
   logic                    take_rec;
   logic                    take_fire;
   logic                    take_flush;
@@ -372,6 +418,7 @@ module lyr_rtx
     else if (take_rec) pick_job = JOB_REC;
     else if (take_fire) pick_job = JOB_FIRE;
     else if (take_flush) pick_job = JOB_FLUSH;
+    else if (take_live) pick_job = JOB_LIVE;
   end
 
   lyr_rtx_select #(
@@ -426,6 +473,7 @@ module lyr_rtx
       .take_cfg       (take_cfg),
       .take_append    (take_append),
       .take_extend    (take_extend),
+      .take_live      (take_live),
       .take_other     (take_other),
       .take_rec       (take_rec),
       .take_fire      (take_fire),
@@ -433,6 +481,8 @@ module lyr_rtx
       .take_ack       (take_ack),
       .take_junk      (take_junk),
       .pick_qpn       (pick_qpn),
+      .implied_set    (implied_set),
+      .ack_implied    (ack_implied),
       .rec_cfg        (rec_cfg),
       .rec_err        (rec_err),
       .rec_fire       (rec_fire),
@@ -485,6 +535,8 @@ module lyr_rtx
       .step_apply   (state == ST_APPLY),
       .move_error   (move_error),
       .move_reset   (move_reset),
+      .replay_write (replay_after),
+      .horizon_write(horizon_q),
       .row_key      (row_key),
       .row_q        (row_q),
       .ctx_rsp      (ctx_rsp),
@@ -565,7 +617,7 @@ module lyr_rtx
       .list_tail    (row_q.tail),
       .una          (row_q.una),
       .una_minus_one(una_minus_one),
-      .psn_plus     (psn_plus),
+      .psn_plus     (walk_psn_plus),
       .rel_psn      (rel_psn),
       .rel_psn_plus (rel_psn_plus),
       .read         (walk_read),
@@ -614,7 +666,8 @@ module lyr_rtx
     link_wdata = free_head;
 
     // read the row, take an entry and write it
-    if (take_append || take_extend || take_cfg || take_ack || take_rec || take_fire || take_flush) begin
+    if (take_append || take_extend || take_live || take_cfg || take_ack || take_rec || take_fire
+        || take_flush) begin
       row_ce = 1'b1;
     end
     if (take_append || take_extend) begin
@@ -665,11 +718,11 @@ module lyr_rtx
 
     // a flush record consumes the error cause
     if (state == ST_FLUSH && flush_hit && flush_match) begin
-      row_ce                = 1'b1;
-      row_we                = 1'b1;
-      row_addr              = row_key;
-      row_wdata             = row_rdata;
-      row_wdata.cause.valid = 1'b0;
+      row_ce                          = 1'b1;
+      row_we                          = 1'b1;
+      row_addr                        = row_key;
+      row_wdata                       = row_rdata;
+      row_wdata.mode.fail.cause.valid = 1'b0;
     end
 
     // follow the list
@@ -735,6 +788,14 @@ module lyr_rtx
 
   assign alloc_next = (free_len != '0) ? free_head : PTR_W'(fresh);
 
+  // During a replay a message's first record stands for its first packet
+  // only, while the packets after it are still below the horizon and each
+  // brings a replay record of its own.
+  assign horizon_gap = row_rdata.mode.run.horizon - iss_head.first_psn;
+  assign live_cut = iss_head.kind == ISS_MESSAGE && iss_head.wqe_op != 2'(WQE_READ)
+      && row_rdata.mode.run.replay && horizon_gap != '0 && !horizon_gap[PSN_W-1];
+  assign live_next = live_cut ? iss_head.first_psn + 1'b1 : psn_plus;
+
   // Read requests in the list, against the QP's limit (0 stands for 16)
   assign read_request = iss_head.wqe_op == 2'(WQE_READ);
   assign reads_issued = (list_was_empty ? '0 : row_rdata.reads) + 5'(read_request);
@@ -759,6 +820,7 @@ module lyr_rtx
         row_update.count = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
         row_update.nxt   = psn_plus;
         row_update.reads = reads_issued;
+        if (row_rdata.state == QPS_RTS) row_update.mode.run.live = live_next;
         if (job == JOB_APPEND) begin
           row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
           row_update.tail_entry.slots     = iss_head.slots;
@@ -766,6 +828,7 @@ module lyr_rtx
           row_update.tail_entry.first_psn = iss_head.first_psn;
         end
       end
+      JOB_LIVE: if (row_rdata.state == QPS_RTS) row_update.mode.run.live = psn_plus;
       JOB_CONFIG: begin
         if (cfg_head.modify) begin
           row_update.state = cfg_head.state;
@@ -787,7 +850,7 @@ module lyr_rtx
           row_update.retry.rnr_left   = cfg_head.rnr_retry;
         end
       end
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -801,10 +864,15 @@ module lyr_rtx
       row_finish.count = row_q.count - retired_cnt;
       row_finish.reads = reads_left;
     end
-    if (job == JOB_ACK && rel_una != '0) begin
+    if (job == JOB_ACK && rel_una != '0 && !walk_implied) begin
       row_finish.retry.retry_left = row_q.retry_cnt;
       row_finish.retry.rnr_left   = row_q.rnr_retry;
       row_finish.retry.nak_valid  = 1'b0;
+      if (ack_head.is_rd_rsp) row_finish.mode.run.ignore = 1'b0;
+    end
+    if (replay_on && rel_una >= rel_horizon) begin
+      row_finish.mode.run.replay = 1'b0;
+      row_finish.mode.run.ignore = 1'b0;
     end
   end
 
@@ -814,8 +882,15 @@ module lyr_rtx
   end
 
   // recovery outcome, from the row after the walk of a NAK
-  assign retry_out = (rec_kind == REC_SEQ || rec_kind == REC_TIMEOUT)
-      && row_q.retry.retry_left == '0;
+  assign seq_like = rec_kind == REC_SEQ || rec_kind == REC_TIMEOUT || rec_kind == REC_IMPLIED;
+  assign retry_out = seq_like && row_q.retry.retry_left == '0;
+
+  // A timeout or an implied sequence error starts a replay, and a rewind
+  // during a replay moves its horizon on to the live PSN if that is further.
+  assign start_replay = rec_kind == REC_TIMEOUT || rec_kind == REC_IMPLIED;
+  assign replay_after = start_replay || replay_on;
+  assign horizon_new = replay_on && live_psn - row_q.una <= row_q.mode.run.horizon - row_q.una
+      ? row_q.mode.run.horizon : live_psn;
   assign rnr_out = rec_kind == REC_RNR && row_q.retry.rnr_left == '0;
   assign move_error = job == JOB_REC && (rec_kind == REC_FATAL || rec_kind == REC_RD_ERR
       || rec_kind == REC_TO_ERROR || retry_out || rnr_out);
@@ -848,16 +923,20 @@ module lyr_rtx
   end
 
   always_comb begin
-    row_trunc       = row_rewound;
-    row_trunc.reads = '0;
+    row_trunc                  = row_rewound;
+    row_trunc.reads            = '0;
+    row_trunc.mode.run.live    = row_q.una;
+    row_trunc.mode.run.replay  = replay_after;
+    row_trunc.mode.run.horizon = replay_after ? horizon_new : row_q.mode.run.horizon;
     if (move_any) begin
-      row_trunc                 = row_q;
-      row_trunc.empty           = 1'b1;
-      row_trunc.count           = '0;
-      row_trunc.una             = live_psn;
-      row_trunc.nxt             = live_psn;
-      row_trunc.state           = move_reset ? QPS_RESET : QPS_ERROR;
-      row_trunc.cause           = move_reset ? '0 : cause_new;
+      row_trunc       = row_q;
+      row_trunc.empty = 1'b1;
+      row_trunc.count = '0;
+      row_trunc.una   = live_psn;
+      row_trunc.nxt   = live_psn;
+      row_trunc.state = move_reset ? QPS_RESET : QPS_ERROR;
+      row_trunc.mode  = '0;
+      if (!move_reset) row_trunc.mode.fail.cause = cause_new;
       row_trunc.reads           = '0;
       row_trunc.retry.rnr_wait  = 1'b0;
       row_trunc.retry.nak_valid = 1'b0;
@@ -868,6 +947,7 @@ module lyr_rtx
       end
     end else begin
       row_trunc.retry.retry_left = row_q.retry.retry_left - 1'b1;
+      if (start_replay) row_trunc.mode.run.ignore = 1'b1;
       if (rec_kind == REC_SEQ) begin
         row_trunc.retry.nak_valid = 1'b1;
         row_trunc.retry.nak_psn   = rec_psn;
@@ -880,8 +960,13 @@ module lyr_rtx
   // ===========================================================================
 
   assign state_drop = !known_q || row_q.state != QPS_RTS;
-  assign walk_drop  = state_drop || row_q.empty || !window_hit;
-  assign window_hit = rel_psn < rel_span;
+
+  // During a replay the window reaches at least to the horizon, and nothing at
+  // or past the live PSN is acknowledged. A Read response there is dropped, and
+  // an ACK or NAK is cut back to it in the bound step.
+  assign replay_on  = row_q.state == QPS_RTS && row_q.mode.run.replay;
+  assign walk_drop  = state_drop || !window_hit || rsp_beyond;
+  assign ack_void   = !walk_drop && (row_q.empty || rel_psn_plus == '0);
   assign decide_ack = state == ST_DECIDE && job == JOB_ACK;
   assign decide_rec = state == ST_DECIDE && job == JOB_REC;
   assign fire_live  = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
@@ -896,23 +981,29 @@ module lyr_rtx
   always_comb begin
     unique case (rec_kind)
       REC_SEQ: begin
-        rec_drop = state_drop || row_q.empty || rel_psn_plus >= rel_span
+        rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait
             || row_q.retry.nak_valid && row_q.retry.nak_psn == rec_psn;
       end
-      REC_RNR, REC_FATAL: rec_drop = state_drop || row_q.empty || rel_psn_plus >= rel_span;
-      REC_RD_ERR:         rec_drop = state_drop;
-      REC_TIMEOUT:        rec_drop = state_drop || row_q.empty || row_q.retry.rnr_wait;
-      REC_TO_ERROR:       rec_drop = !known_q || row_q.state == QPS_ERROR;
-      default:            rec_drop = !known_q;
+      REC_RNR, REC_FATAL:
+      rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait;
+      REC_IMPLIED:
+      rec_drop = state_drop || row_q.empty || row_q.mode.run.ignore || row_q.retry.rnr_wait;
+      REC_RD_ERR: rec_drop = state_drop;
+      REC_TIMEOUT: rec_drop = state_drop || row_q.empty || row_q.retry.rnr_wait;
+      REC_TO_ERROR: rec_drop = !known_q || row_q.state == QPS_ERROR;
+      default: rec_drop = !known_q;
     endcase
   end
-
-  assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip : walk_drop;
-
-  assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND);
+  assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip : walk_drop || ack_void;
+  assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
   assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
   assign ack_pop = take_junk || state == ST_RELEASE && rec_nak
-      || job == JOB_ACK && (state == ST_DECIDE && walk_drop || state == ST_FINISH);
+      || job == JOB_ACK && (state == ST_DECIDE && walk_skip || state == ST_FINISH && !implied_set);
+
+  // An ACK or Read response that passes a missing Read response is an implied
+  // sequence error. It stays queued, to act again once its QP is held.
+  assign implied_set = state == ST_FINISH && job == JOB_ACK && walk_implied
+      && !row_finish.mode.run.ignore;
   assign err_pop = state == ST_RELEASE && rec_err;
   assign fire_pop = state == ST_DECIDE && job == JOB_FIRE || state == ST_RELEASE && rec_fire;
 
@@ -925,21 +1016,26 @@ module lyr_rtx
       unique case (state)
         ST_IDLE: begin
           if (take_ack || take_rec || take_fire) state <= ST_CHECK;
-          else if (take_append || take_extend || take_cfg) state <= ST_WRITE;
+          else if (take_append || take_extend || take_cfg || take_live) state <= ST_WRITE;
           else if (take_flush) state <= ST_FLUSH;
         end
         ST_WRITE:   state <= ST_IDLE;
         ST_FLUSH:   state <= ST_IDLE;
-        ST_CHECK:   state <= ST_DECIDE;
+        ST_CHECK:   state <= ST_BOUND;
+        ST_BOUND:   state <= ST_DECIDE;
         ST_DECIDE: begin
           if (job == JOB_FIRE) state <= ST_IDLE;
-          else if (job == JOB_ACK && walk_drop) state <= ST_IDLE;
+          else if (job == JOB_ACK && walk_skip) state <= ST_IDLE;
           else if (job == JOB_REC && rec_drop) state <= ST_RELEASE;
           else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
           else if (first_read) state <= ST_WALK;
         end
         ST_WALK:    if (stop) state <= ST_FINISH;
-        ST_FINISH:  state <= (job == JOB_REC) ? ST_HEAD : ST_IDLE;
+        ST_FINISH: begin
+          if (job != JOB_REC) state <= ST_IDLE;
+          else if (rec_is_nak && walk_implied && row_finish.mode.run.ignore) state <= ST_RELEASE;
+          else state <= ST_HEAD;
+        end
         ST_HEAD:    state <= (rec_kind == REC_RD_ERR) ? ST_SEARCH : ST_CTX;
         ST_SEARCH:  if (search_done) state <= ST_CTX;
         ST_CTX:     if (ctx_rsp) state <= ST_TRUNC;
@@ -967,26 +1063,34 @@ module lyr_rtx
       rec_psn      <= '0;
       rec_syndrome <= '0;
       rec_idx      <= '0;
+      implied_ack  <= 1'b0;
       flush_q      <= '0;
-    end else if (pick) begin
-      known_q <= known[pick_qpn];
-      psn_plus <= take_rec ? ack_head.psn
-          : ((take_append || take_extend) ? iss_head.last_psn : ack_head.psn) + 1'b1;
-      walk_psn <= take_rec ? ack_head.psn - 1'b1 : ack_head.psn;
-      alloc_ptr <= alloc_next;
-      alloc_popped <= (take_append || take_extend) && free_len != '0;
-      if (take_rec) begin
-        rec_psn      <= ack_head.psn;
-        rec_syndrome <= ack_head.syndrome;
-        rec_idx      <= err_head.wqe_idx;
-        if (rec_cfg) rec_kind <= (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
-        else if (rec_err) rec_kind <= REC_RD_ERR;
-        else if (rec_fire) rec_kind <= REC_TIMEOUT;
-        else if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
-        else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
-        else rec_kind <= REC_FATAL;
+    end else begin
+      if (state == ST_FINISH && job == JOB_REC && rec_is_nak && walk_implied) begin
+        rec_kind <= REC_IMPLIED;
       end
-      if (take_flush) flush_q <= flush_rec;
+      if (pick) begin
+        known_q <= known[pick_qpn];
+        psn_plus <= take_rec ? ack_head.psn
+          : ((take_append || take_extend || take_live) ? iss_head.last_psn : ack_head.psn) + 1'b1;
+        walk_psn <= take_rec ? ack_head.psn - 1'b1 : ack_head.psn;
+        alloc_ptr <= alloc_next;
+        alloc_popped <= (take_append || take_extend) && free_len != '0;
+        if (take_rec) begin
+          rec_psn      <= ack_head.psn;
+          rec_syndrome <= ack_head.syndrome;
+          rec_idx      <= err_head.wqe_idx;
+          implied_ack  <= ack_implied;
+          if (rec_cfg) rec_kind <= (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
+          else if (rec_err) rec_kind <= REC_RD_ERR;
+          else if (rec_fire) rec_kind <= REC_TIMEOUT;
+          else if (ack_implied) rec_kind <= REC_IMPLIED;
+          else if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
+          else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
+          else rec_kind <= REC_FATAL;
+        end
+        if (take_flush) flush_q <= flush_rec;
+      end
     end
   end
 
@@ -1006,8 +1110,44 @@ module lyr_rtx
       rel_psn       <= walk_psn - row_rdata.una;
       rel_psn_plus  <= psn_plus - row_rdata.una;
       rel_span      <= row_rdata.nxt - row_rdata.una;
+      rel_live      <= row_rdata.mode.run.live - row_rdata.una;
+      rel_horizon   <= row_rdata.mode.run.horizon - row_rdata.una;
       una_minus_one <= row_rdata.una - 1'b1;
     end
+    if (state == ST_BOUND && clamp) begin
+      rel_psn      <= rel_live - 1'b1;
+      rel_psn_plus <= rel_live;
+    end
+  end
+
+  // bound step: window and live PSN, taken before the record acts
+  assign clamp = replay_on && rel_psn_plus > rel_live && !ack_head.is_rd_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_hit <= 1'b0;
+      nak_window <= 1'b0;
+      rsp_beyond <= 1'b0;
+      clamped    <= 1'b0;
+    end else if (state == ST_BOUND) begin
+      window_hit <= rel_psn < rel_span || replay_on && rel_psn < rel_horizon;
+      nak_window <= rel_psn_plus < rel_span || replay_on && rel_psn_plus < rel_horizon;
+      rsp_beyond <= replay_on && rel_psn_plus > rel_live && ack_head.is_rd_rsp;
+      clamped    <= clamp;
+    end
+  end
+
+  assign walk_psn_plus = clamped ? row_q.mode.run.live : psn_plus;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TRUNC) horizon_q <= horizon_new;
+  end
+
+  // implied sequence error seen by the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_implied <= 1'b0;
+    else if (first_read) walk_implied <= 1'b0;
+    else if (implied) walk_implied <= 1'b1;
   end
 
   // free list
@@ -1039,10 +1179,11 @@ module lyr_rtx
 
   // A flush record completes its WQE only for a QP in error, with the cause
   // status for the cause WQE and FLUSHED for every other one.
-  assign flush_hit   = known_q && row_rdata.state == QPS_ERROR;
-  assign flush_match = row_rdata.cause.valid && row_rdata.cause.wqe_idx == flush_q.wqe_idx;
-  assign cmpl_push   = retire && retire_done || state == ST_FLUSH && flush_hit;
-  assign cmpl_room   = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
+  assign flush_hit = known_q && row_rdata.state == QPS_ERROR;
+  assign flush_match = row_rdata.mode.fail.cause.valid
+      && row_rdata.mode.fail.cause.wqe_idx == flush_q.wqe_idx;
+  assign cmpl_push = retire && retire_done || state == ST_FLUSH && flush_hit;
+  assign cmpl_room = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
 
   always_comb begin
     cmpl_in          = '0;
@@ -1056,8 +1197,8 @@ module lyr_rtx
       cmpl_in.cqn      = row_rdata.cqn;
       cmpl_in.wqe_idx  = flush_q.wqe_idx;
       cmpl_in.opcode   = 8'(flush_q.wqe_op);
-      cmpl_in.status   = flush_match ? 8'(row_rdata.cause.status) : 8'(CST_FLUSHED);
-      cmpl_in.syndrome = flush_match ? row_rdata.cause.syndrome : '0;
+      cmpl_in.status   = flush_match ? 8'(row_rdata.mode.fail.cause.status) : 8'(CST_FLUSHED);
+      cmpl_in.syndrome = flush_match ? row_rdata.mode.fail.cause.syndrome : '0;
     end
   end
 
@@ -1256,7 +1397,8 @@ module lyr_rtx
       stat_ev <= '0;
     end else begin
       stat_ev <= '0;
-      stat_ev.nak_seq <= rec_taken && rec_kind == REC_SEQ;
+      stat_ev.nak_seq <= rec_taken && rec_kind == REC_SEQ
+          || state == ST_TRUNC && rec_kind == REC_IMPLIED && implied_ack;
       stat_ev.nak_rnr <= rec_taken && rec_kind == REC_RNR;
       stat_ev.nak_invalid_req   <= rec_taken && rec_kind == REC_FATAL && !nak_code_access
           && !nak_code_op;
@@ -1377,6 +1519,18 @@ module lyr_rtx
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_TRUNC || state == ST_APPLY |-> hold_held && hold_qpn == row_key)
   else $error("lyr_rtx: recovery of QP %0d without its hold", row_key);
+
+  logic row_fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_fresh <= 1'b0;
+    else row_fresh <= row_ce && !row_we;
+  end
+
+  a_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_WRITE || state == ST_CHECK || state == ST_FLUSH |-> row_fresh)
+  else $error("lyr_rtx: QP %0d row used without a read", row_key);
 
   a_tmr_room :
   assert property (@(posedge clk) disable iff (!rst_n) tmr_push |-> tmr_in_ready)

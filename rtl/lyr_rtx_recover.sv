@@ -25,6 +25,8 @@ module lyr_rtx_recover
     input  logic             step_apply,
     input  logic             move_error,
     input  logic             move_reset,
+    input  logic             replay_write,
+    input  logic [PSN_W-1:0] horizon_write,
     input  logic [QPN_W-1:0] row_key,
     input  row_t             row_q,
     output logic             ctx_rsp,
@@ -213,6 +215,10 @@ module lyr_rtx_recover
     ctx_rewound.send.msg_ofs = rewind.msg_ofs;
     ctx_rewound.send.sge_idx = '0;
     ctx_rewound.send.sge_ofs = rewind.msg_ofs;
+    if (replay_write) begin
+      ctx_rewound.send.replay  = 1'b1;
+      ctx_rewound.send.horizon = horizon_write;
+    end
   end
 
   always_comb begin

@@ -58,22 +58,25 @@ module lyr_rtx_select
     input  logic       fire_pop,
 
     // choice, in the engine's idle cycle
-    input  logic             pick,
-    input  logic             entry_avail,
-    input  logic             room,
-    input  logic             cmpl_room,
-    input  logic             flush_rec_valid,
-    input  logic [QPN_W-1:0] flush_rec_qpn,
-    output logic             take_cfg,
-    output logic             take_append,
-    output logic             take_extend,
-    output logic             take_other,
-    output logic             take_rec,
-    output logic             take_fire,
-    output logic             take_flush,
-    output logic             take_ack,
-    output logic             take_junk,
-    output logic [QPN_W-1:0] pick_qpn,
+    input logic pick,
+    input logic entry_avail,
+    input logic room,
+    input logic cmpl_room,
+    input logic flush_rec_valid,
+    input logic [QPN_W-1:0] flush_rec_qpn,
+    output logic take_cfg,
+    output logic take_append,
+    output logic take_extend,
+    output logic take_live,
+    output logic take_other,
+    output logic take_rec,
+    output logic take_fire,
+    output logic take_flush,
+    output logic take_ack,
+    output logic take_junk,
+    output logic [QPN_W-1:0] pick_qpn,  // an acknowledgement that passed a missing Read response
+    input logic implied_set,
+    output logic ack_implied,
 
     // source of the recovery under way
     output logic rec_cfg,
@@ -232,7 +235,7 @@ module lyr_rtx_select
   assign want_cfg = cfg_head_valid && cfg_move;
   assign want_err = err_head_valid;
   assign want_fire = fire_head_valid && fire_ack;
-  assign want_nak = ack_head_valid && ack_is_nak && nak_known;
+  assign want_nak = ack_head_valid && (ack_is_nak && nak_known || ack_implied);
 
   always_comb begin
     start_qpn = ack_head.qpn;
@@ -269,18 +272,21 @@ module lyr_rtx_select
   // records pass it, because they bring the hold acknowledgement.
 
   logic take_iss;
+  logic iss_read;
   logic iss_blocked;
   logic rec_ready;
   logic ack_free;
-
-  assign iss_blocked = (iss_head.kind == ISS_MESSAGE || iss_head.kind == ISS_READ) && !entry_avail;
+  assign iss_read = iss_head.kind == ISS_READ
+      || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ);
+  assign iss_blocked = (iss_head.kind == ISS_MESSAGE || iss_read) && !entry_avail;
   assign rec_ready = hold_state == HOLD_HELD;
 
   assign take_cfg = pick && room && cfg_head_valid && !cfg_move;
   assign take_iss = pick && room && !take_cfg && iss_head_valid && !iss_blocked;
   assign take_append = take_iss && iss_head.kind == ISS_MESSAGE;
-  assign take_extend = take_iss && iss_head.kind == ISS_READ;
-  assign take_other = take_iss && !take_append && !take_extend;
+  assign take_extend = take_iss && iss_read;
+  assign take_live = take_iss && iss_head.kind == ISS_REPLAY && !iss_read;
+  assign take_other = take_iss && iss_head.kind == ISS_HOLD_ACK;
   assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready;
   assign take_fire = pick && room && !take_cfg && !take_iss && !take_rec && fire_head_valid
       && !fire_ack;
@@ -289,8 +295,15 @@ module lyr_rtx_select
 
   assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
       && !take_flush && ack_head_valid;
-  assign take_ack = ack_free && !ack_is_nak;
-  assign take_junk = ack_free && ack_is_nak && !nak_known;
+  assign take_ack = ack_free && !ack_is_nak && !ack_implied;
+  assign take_junk = ack_free && ack_is_nak && !nak_known && !ack_implied;
+
+  // The record stays at the head, so that the QP is held before it acts again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_implied <= 1'b0;
+    else if (ack_pop) ack_implied <= 1'b0;
+    else if (implied_set) ack_implied <= 1'b1;
+  end
   assign iss_pop = take_other || iss_pop_late;
 
   always_comb begin

@@ -86,8 +86,9 @@ CST_RNR_EXCEEDED = 6
 CST_FLUSHED = 7
 
 # record choice of the design, sampled to apply records in its order
-PICKS = ("take_cfg", "take_append", "take_extend", "take_other", "take_rec", "take_ack",
-         "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire", "rec_nak")
+PICKS = ("take_cfg", "take_append", "take_extend", "take_live", "take_other", "take_rec",
+         "take_ack", "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire",
+         "rec_nak", "ack_implied")
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -167,6 +168,10 @@ class QpModel:
         self.nak_psn = None
         self.rnr_wait = False
         self.tail = None            # head fields of the newest message
+        self.replay = False
+        self.ignore = False
+        self.horizon = 0
+        self.live = psn
 
 
 class Outcome:
@@ -224,7 +229,14 @@ class TrackingModel:
         if kind == ISS_HOLD_ACK:
             return
         qp = self.qps[qpn]
+        if kind == ISS_REPLAY and op != WQE_READ:
+            qp.live = psn_add(last, 1)
+            return
         assert first == qp.nxt, f"QP {qpn}: record starts at {first}, expected {qp.nxt}"
+        qp.live = psn_add(last, 1)
+        if (kind == ISS_MESSAGE and op != WQE_READ and qp.replay
+                and 0 < psn_diff(qp.horizon, first) < (1 << 23)):
+            qp.live = psn_add(first, 1)
         if kind == ISS_MESSAGE:
             qp.tail = (wqe_idx, op, slots, first)
         else:
@@ -236,17 +248,53 @@ class TrackingModel:
         self.peak = max(self.peak, self.in_use)
         qp.nxt = psn_add(last, 1)
 
-    def ack(self, qpn, psn, syndrome=0, is_rsp=False, reload=True):
-        qp = self.qps.get(qpn)
-        if qp is None or qp.state != QPS_RTS or not qp.messages:
-            self.drops += 1
-            self.drop_state += int(qp is None or qp.state != QPS_RTS)
-            return
+    def in_window(self, qp, psn):
         offset = psn_diff(psn, qp.una)
-        if offset >= psn_diff(qp.nxt, qp.una):
+        if qp.replay and offset < psn_diff(qp.horizon, qp.una):
+            return True
+        return bool(qp.messages) and offset < psn_diff(qp.nxt, qp.una)
+
+    def ack(self, qpn, psn, syndrome=0, is_rsp=False):
+        """An ACK or Read response. Returns True for an implied sequence error still to act."""
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS:
             self.drops += 1
-            return
+            self.drop_state += 1
+            return False
+        if not self.in_window(qp, psn):
+            self.drops += 1
+            return False
+        live_offset = psn_diff(qp.live, qp.una)
+        if qp.replay and psn_diff(psn, qp.una) >= live_offset:
+            if is_rsp:
+                self.drops += 1
+                return False
+            if live_offset == 0:
+                return False
+            psn = psn_add(qp.live, -1)
+        if not qp.messages:
+            return False
         start = qp.una
+        implied = self.walk(qp, psn, is_rsp)
+        if qp.una != start and not implied:
+            qp.retry_left = qp.retry_cnt
+            qp.rnr_left = qp.rnr_retry
+            qp.nak_psn = None
+            if is_rsp:
+                qp.ignore = False
+        self.replay_end(qp, start)
+        return implied and not qp.ignore
+
+    def replay_end(self, qp, start):
+        if qp.replay and psn_diff(qp.una, start) >= psn_diff(qp.horizon, start):
+            qp.replay = False
+            qp.ignore = False
+
+    def walk(self, qp, psn, is_rsp):
+        """Retire what PSN p acknowledges. Returns True where a Read missing a response stops it."""
+        offset = psn_diff(psn, qp.una)
+        start = qp.una
+        implied = False
         while qp.messages:
             message = qp.messages[0]
             if message.op == WQE_READ and psn_add(message.last, 1) == qp.una:
@@ -278,29 +326,32 @@ class TrackingModel:
                     self.in_use -= 1
             else:
                 self.implied += 1
+                implied = True
             break
         self.credits += psn_diff(qp.una, start)
-        if reload and qp.una != start:
-            qp.retry_left = qp.retry_cnt
-            qp.rnr_left = qp.rnr_retry
-            qp.nak_psn = None
+        return implied
 
     def nak_window(self, qp, psn):
-        """A NAK is taken only for a QP in RTS with PSN p between una and the newest PSN."""
+        """A NAK is taken only for a QP in RTS with PSN p in the window, and not in an RNR wait."""
         if qp is None or qp.state != QPS_RTS:
             self.drops += 1
             self.drop_state += 1
             return False
-        if not qp.messages or psn_diff(psn, qp.una) >= psn_diff(qp.nxt, qp.una):
+        if not qp.messages or not self.in_window(qp, psn) or qp.rnr_wait:
             self.drops += 1
             return False
         return True
 
     def ack_before(self, qp, psn):
+        """A NAK's acknowledgement of the PSNs before p. Returns True if it passed a missing response."""
+        start = qp.una
+        implied = False
         if psn != qp.una:
-            implied = self.implied
-            self.ack(qp.qpn, psn_add(psn, -1), reload=False)
-            self.implied = implied
+            count = self.implied
+            implied = self.walk(qp, psn_add(psn, -1), False)
+            self.implied = count
+        self.replay_end(qp, start)
+        return implied
 
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
         """Apply one recovery event. Returns the Outcome the ports must show."""
@@ -316,7 +367,13 @@ class TrackingModel:
                 self.drops += 1
                 return Outcome("drop", qpn)
             self.naks += 1
-            self.ack_before(qp, psn)
+            bound = psn
+            if qp.replay and psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
+                bound = qp.live
+            if self.ack_before(qp, bound):
+                if qp.ignore:
+                    return Outcome("drop", qpn)
+                return self.implied_error(qp, live_psn, pmtu, wqe_of_ctx, posted)
             if syndrome >> 5 == 1:
                 if qp.rnr_left == 0:
                     return self.to_error(qp, CST_RNR_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
@@ -349,6 +406,10 @@ class TrackingModel:
                     break
             return self.to_error(qp, CST_LOCAL_ACCESS, event["wqe_idx"], 0, psn, live_psn,
                                  wqe_of_ctx, posted)
+        if kind == "implied":
+            if qp is None or qp.state != QPS_RTS or not qp.messages or qp.ignore or qp.rnr_wait:
+                return Outcome("drop", qpn)
+            return self.implied_error(qp, live_psn, pmtu, wqe_of_ctx, posted)
         if kind == "timeout":
             if qp is None or qp.state != QPS_RTS or not qp.messages or qp.rnr_wait:
                 return Outcome("drop", qpn)
@@ -356,7 +417,7 @@ class TrackingModel:
                 return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
                                      live_psn, wqe_of_ctx, posted, timeout=True)
             qp.retry_left -= 1
-            outcome = self.rewind(qp, live_psn, pmtu)
+            outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
             outcome.timeout = True
             return outcome
         if kind == "to_error":
@@ -374,10 +435,29 @@ class TrackingModel:
         qp.state = QPS_RESET
         qp.rnr_wait = False
         qp.nak_psn = None
+        qp.replay = qp.ignore = False
         return Outcome("reset", qpn, discarded=discarded)
 
-    def rewind(self, qp, live_psn, pmtu):
+    def implied_error(self, qp, live_psn, pmtu, wqe_of_ctx, posted):
+        """A sequence error at the expected response: a rewind that starts a replay."""
+        if qp.retry_left == 0:
+            return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
+                                 live_psn, wqe_of_ctx, posted)
+        qp.retry_left -= 1
+        outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
+        outcome.implied = True
+        return outcome
+
+    def rewind(self, qp, live_psn, pmtu, start_replay=False):
         """Go back to the oldest unacknowledged PSN. The head stays if the rewind lands inside it."""
+        replay_write = start_replay or qp.replay
+        if replay_write:
+            if not qp.replay or psn_diff(live_psn, qp.una) > psn_diff(qp.horizon, qp.una):
+                qp.horizon = live_psn
+            qp.replay = True
+        if start_replay:
+            qp.ignore = True
+        qp.live = qp.una
         rewind = qp.una
         head = qp.messages[0]
         offset = psn_diff(rewind, head.first)
@@ -399,7 +479,8 @@ class TrackingModel:
         self.credits += discarded
         return Outcome("rewind", qp.qpn, psn=rewind, wqe_idx=head.wqe_idx,
                        msg_ofs=offset << (7 + pmtu), discarded=discarded, kept=bool(offset),
-                       rnr_code=None, timeout=False)
+                       rnr_code=None, timeout=False, implied=False,
+                       replay=replay_write, horizon=qp.horizon)
 
     def to_error(self, qp, status, cause_idx, syndrome, psn, live_psn, wqe_of_ctx, posted,
                  timeout=False):
@@ -413,6 +494,7 @@ class TrackingModel:
         qp.state = QPS_ERROR
         qp.rnr_wait = False
         qp.nak_psn = None
+        qp.replay = qp.ignore = False
         if status is not None:
             self.errors.append((qp.qpn, status, psn))
         expected = self.completions[qp.qpn]
@@ -709,7 +791,7 @@ class Bench:
                          record["modify"], record["retry_cnt"], record["rnr_retry"],
                          record["timeout"])
             self.pmtu.setdefault(record["qpn"], record["pmtu"])
-        if picks["take_append"] or picks["take_extend"] or picks["take_other"]:
+        if picks["take_append"] or picks["take_extend"] or picks["take_live"] or picks["take_other"]:
             record = self.accepted["iss"].popleft()
             model.issue(record["kind"], record["qpn"], record["wqe_idx"], record["slots"],
                         record["wqe_op"], record["first_psn"], record["last_psn"], record["done"])
@@ -721,9 +803,10 @@ class Bench:
             record = self.accepted["ack"].popleft()
             if picks["take_junk"]:
                 model.naks += 1
-            else:
-                model.ack(record["qpn"], record["psn"], record["syndrome"],
-                          bool(record["is_rd_rsp"]))
+            elif model.ack(record["qpn"], record["psn"], record["syndrome"],
+                           bool(record["is_rd_rsp"])):
+                # it passed a missing Read response and waits for its QP's hold
+                self.accepted["ack"].appendleft(record)
         if picks["take_fire"]:
             record = self.accepted["fire"].popleft()
             assert record["kind"] == TMR_RNR
@@ -773,8 +856,8 @@ class Bench:
         """The design starts a recovery on its held QP: apply it to the model."""
         if picks["rec_nak"]:
             record = self.accepted["ack"].popleft()
-            event = {"kind": "nak", "qpn": record["qpn"], "psn": record["psn"],
-                     "syndrome": record["syndrome"]}
+            event = {"kind": "implied" if picks["ack_implied"] else "nak", "qpn": record["qpn"],
+                     "psn": record["psn"], "syndrome": record["syndrome"]}
         elif picks["rec_err"]:
             record = self.accepted["rd_err"].popleft()
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
@@ -821,6 +904,8 @@ class Bench:
                                  (SEND_MSG_OFS, outcome.msg_ofs), (SEND_SGE_IDX, 0),
                                  (SEND_SGE_OFS, outcome.msg_ofs)):
                 want = field_set(want, place, value)
+            if outcome.replay:
+                want = field_set(field_set(want, SEND_REPLAY, 1), SEND_HORIZON, outcome.horizon)
             got = writes[0][1]
             assert got == want, (
                 f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
@@ -1097,7 +1182,8 @@ async def test_coalesced_random(dut):
     await bench.run(10)
     for requester in requesters:
         random_messages(requester, 60)
-    peer = Peer(bench, requesters)
+    # responses stay in order, because an overtaken one would start a replay
+    peer = Peer(bench, requesters, swap_rate=0.0)
     bench.iss.gap = 0.3
     bench.cmpl_ready_rate = 0.7
     await run_traffic(bench, peer, 4000)
@@ -1110,7 +1196,6 @@ async def test_coalesced_random(dut):
     assert counters["drop"] == bench.model.drops
     assert counters["implied"] == bench.model.implied
     assert bench.model.drops > 5, "no duplicate or stale ACK was exercised"
-    assert bench.model.implied > 5, "no response overtook the expected one"
     total = sum(psn_diff(r.psn, r.start) for r in requesters)
     assert bench.credits == total, f"credits returned {bench.credits}, issued {total}"
     idle = await bench.wait_idle()
@@ -1119,7 +1204,8 @@ async def test_coalesced_random(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_read_retirement(dut):
-    """A Read completes only with its last response, and an ACK past it stops there."""
+    """A Read completes only with its last response, and an ACK past a missing one is an implied
+    sequence error that starts a replay."""
     bench = Bench(dut, 22)
     await bench.start()
     qp = Requester(bench, 5, 3, 100)
@@ -1132,28 +1218,48 @@ async def test_read_retirement(dut):
     qp.message(WQE_SEND, 2)
     await bench.run(20)
 
-    # responses 100..102 then an ACK of 104: the response at 103 is missing
+    # responses 100..102 then an ACK of 104: the response at 103 is missing, so the QP goes
+    # back to 103 and replays up to 107
     for psn in (100, 101, 102):
         bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
     bench.ack.queue.append({"qpn": 5, "psn": 104})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 0, "Read completed without its last response"
     assert bench.counters()["implied"] == 1
-    assert bench.credits == 3
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.implied and outcome.psn == 103
+    assert outcome.replay and outcome.horizon == 107
+    assert bench.credits == 3 + 4 and bench.stats["nak_seq"] == 1
 
-    # a response past the expected one is also an implied error
+    # the segmenter asks for the missing response alone, then sends the rest again
+    bench.iss.queue.extend([
+        {"kind": ISS_REPLAY, "qpn": 5, "wqe_idx": 0, "slots": qp.wqes[0][1], "wqe_op": WQE_READ,
+         "first_psn": 103, "last_psn": 103, "done": 1},
+        {"kind": ISS_MESSAGE, "qpn": 5, "wqe_idx": 1, "slots": qp.wqes[1][1],
+         "wqe_op": WQE_WRITE, "first_psn": 104, "last_psn": 104, "done": 1},
+        {"kind": ISS_MESSAGE, "qpn": 5, "wqe_idx": 2, "slots": qp.wqes[2][1],
+         "wqe_op": WQE_SEND, "first_psn": 105, "last_psn": 106, "done": 1}])
+    await bench.drain(400)
+
+    # while it waits for 103, a response past it and an ACK past the live PSN change nothing
     bench.ack.queue.append({"qpn": 5, "psn": 104, "is_rd_rsp": 1})
     await bench.drain(400)
-    assert bench.counters()["implied"] == 2
+    assert bench.counters()["implied"] == 2 and len(bench.outcomes) == 1
 
-    # the missing response, then the ACK again
+    # the missing response, then an ACK of 106 cut back to the live PSN 106
     bench.ack.queue.append({"qpn": 5, "psn": 103, "is_rd_rsp": 1})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 1
     bench.ack.queue.append({"qpn": 5, "psn": 106})
     await bench.drain(400)
-    assert bench.got.get(5, 0) == 3
-    assert bench.credits == 7
+    assert bench.got.get(5, 0) == 2 and bench.model.qps[5].replay
+    bench.iss.queue.append({"kind": ISS_REPLAY, "qpn": 5, "wqe_idx": 2, "slots": qp.wqes[2][1],
+                            "wqe_op": WQE_SEND, "first_psn": 106, "last_psn": 106, "done": 1})
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 5, "psn": 106})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 3 and not bench.model.qps[5].replay
+    assert bench.credits == 7 + 4
 
     # a later Read's first response acknowledges the Write before it
     qp.message(WQE_WRITE, 3)
@@ -1173,7 +1279,7 @@ async def test_read_retirement(dut):
         bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 6
-    assert bench.credits == 7 + 3 + 2 + 9
+    assert bench.credits == 7 + 4 + 3 + 2 + 9
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -1306,7 +1412,7 @@ async def test_reset_mid_traffic(dut):
         for requester in requesters:
             requester.configure()
             random_messages(requester, 20, 4)
-        peer = Peer(bench, requesters, ack_rate=0.5)
+        peer = Peer(bench, requesters, ack_rate=0.5, swap_rate=0.0)
         await run_traffic(bench, peer, 150 + 50 * round_index)
 
         # everything in flight is lost with the reset
@@ -1321,7 +1427,7 @@ async def test_reset_mid_traffic(dut):
         await bench.reset(3)
         for requester in requesters:
             random_messages(requester, 10, 4)
-        peer = Peer(bench, requesters, ack_rate=0.5)
+        peer = Peer(bench, requesters, ack_rate=0.5, swap_rate=0.0)
         await settle(bench, peer)
         check_all_completed(bench, requesters)
 
@@ -1416,24 +1522,35 @@ async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
     return bench.rewinds[-1][1]
 
 
-def replay(requester, wqes, rewind):
-    """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs)."""
+def replay(requester, wqes, rewind, horizon=None):
+    """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs).
+
+    Below a replay horizon every packet brings a record, and a further Read request is a
+    replay record.
+    """
     psn, wqe_idx, msg_ofs, _ = rewind
     requester.psn = psn
     requester.wqe_idx = wqe_idx
+    queue = requester.bench.iss.queue
+
+    def below(packet):
+        return horizon is not None and 0 < psn_diff(horizon, packet) < (1 << 23)
+
     for op, first, last, slots in wqes:
         if psn_diff(last, psn) > psn_diff(last, first):
             continue
-        if first != psn:
-            # rest of the head message: a Send or Write goes on without a record
-            if op == WQE_READ:
-                requester.bench.iss.queue.append(
-                    {"kind": ISS_READ, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
-                     "slots": slots, "wqe_op": op, "first_psn": psn, "last_psn": last, "done": 1})
+        record = {"qpn": requester.qpn, "wqe_idx": requester.wqe_idx, "slots": slots,
+                  "wqe_op": op, "last_psn": last, "done": 1}
+        if op == WQE_READ:
+            kind = ISS_MESSAGE if first == psn else (ISS_REPLAY if below(psn) else ISS_READ)
+            queue.append(dict(record, kind=kind, first_psn=first if first == psn else psn))
         else:
-            requester.bench.iss.queue.append(
-                {"kind": ISS_MESSAGE, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
-                 "slots": slots, "wqe_op": op, "first_psn": first, "last_psn": last, "done": 1})
+            if first == psn:
+                queue.append(dict(record, kind=ISS_MESSAGE, first_psn=first))
+            packet = psn_add(psn, 0 if first != psn else 1)
+            while psn_diff(last, packet) < (1 << 23) and below(packet):
+                queue.append(dict(record, kind=ISS_REPLAY, first_psn=packet, last_psn=packet))
+                packet = psn_add(packet, 1)
         requester.psn = psn_add(last, 1)
         requester.wqe_idx = (requester.wqe_idx + 1) % (1 << 16)
         psn = requester.psn
@@ -1508,6 +1625,7 @@ async def test_nak_rewind(dut):
     assert bench.model.in_use == 0
     assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the truncation"
     assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] + bench.stats["drop_state"] == 2
+    assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
     assert bench.stats["retx"] == retx
     assert not bench.held and len(bench.holds) == 10
@@ -1791,7 +1909,7 @@ async def test_ack_timer(dut):
     outcome = bench.outcomes[-1]
     assert outcome.kind == "rewind" and outcome.psn == first + 1 and outcome.timeout
     assert bench.stats["timeout"] == 1 and bench.stats["retx"] == 4
-    replay(qp, wqes, bench.rewinds[-1][1])
+    replay(qp, wqes, bench.rewinds[-1][1], horizon=outcome.horizon)
     await bench.drain(400)
     bench.ack.queue.append({"qpn": 34, "psn": psn_add(qp.psn, -1)})
     await bench.drain(400)
@@ -1802,7 +1920,8 @@ async def test_ack_timer(dut):
     await bench.drain(400)
     bench.fire(35, TMR_ACK)
     await bench.drain(2000)
-    replay(short, [(WQE_SEND, 300, 301, 1)], bench.rewinds[-1][1])
+    replay(short, [(WQE_SEND, 300, 301, 1)], bench.rewinds[-1][1],
+           horizon=bench.outcomes[-1].horizon)
     await bench.drain(400)
     bench.fire(35, TMR_ACK)
     await bench.drain(2000)
