@@ -36,7 +36,10 @@ rtl/lyr_crc32_d256.sv
 rtl/lyr_closer_fifo.sv
 rtl/lyr_icrc_closer.sv
 rtl/lyr_rtx_timer.sv
+rtl/lyr_rtx_pkg.sv
 rtl/lyr_rtx_walk.sv
+rtl/lyr_rtx_rows.sv
+rtl/lyr_rtx_notify.sv
 rtl/lyr_rtx_select.sv
 rtl/lyr_rtx_recover.sv
 rtl/lyr_rtx.sv

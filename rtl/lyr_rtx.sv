@@ -4,6 +4,7 @@
 
 module lyr_rtx
   import lyr_pkg::*;
+  import lyr_rtx_pkg::*;
 #(
     parameter lyr_cfg_t CFG         = LYR_CFG,
     parameter type      rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
@@ -88,8 +89,6 @@ module lyr_rtx
   localparam int CFG_DEPTH = 2;
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
-  localparam int TMR_DEPTH = 2;
-  localparam logic [2:0] RNR_UNLIMITED = 3'd7;
 
   // ===========================================================================
   // Table layouts
@@ -239,45 +238,6 @@ module lyr_rtx
   // Record engine state
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_WRITE,
-    ST_CHECK,
-    ST_BOUND,
-    ST_DECIDE,
-    ST_WALK,
-    ST_FINISH,
-    ST_HEAD,
-    ST_SEARCH,
-    ST_CTX,
-    ST_TRUNC,
-    ST_APPLY,
-    ST_RELEASE,
-    ST_FLUSH
-  } state_e;
-
-  typedef enum logic [2:0] {
-    JOB_APPEND,
-    JOB_EXTEND,
-    JOB_CONFIG,
-    JOB_ACK,
-    JOB_REC,
-    JOB_FIRE,
-    JOB_FLUSH,
-    JOB_LIVE
-  } job_e;
-
-  // recovery kinds, one per held QP
-  typedef enum logic [2:0] {
-    REC_SEQ,
-    REC_RNR,
-    REC_FATAL,
-    REC_RD_ERR,
-    REC_TIMEOUT,
-    REC_TO_ERROR,
-    REC_TO_RESET,
-    REC_IMPLIED
-  } rec_kind_e;
 
   state_e                  state;
   job_e                    job;
@@ -300,8 +260,6 @@ module lyr_rtx
   logic                    ack_implied;
   logic                    implied_set;
   logic                    implied_ack;
-  logic                    seq_like;
-  logic                    start_replay;
   logic                    replay_after;
   logic       [ PSN_W-1:0] horizon_new;
   logic       [ PSN_W-1:0] horizon_q;
@@ -333,14 +291,8 @@ module lyr_rtx
   logic       [ PSN_W-1:0] rel_psn_plus;
   logic       [ PSN_W-1:0] rel_span;
   logic       [ PSN_W-1:0] una_minus_one;
-  logic                    live_cut;
-  logic       [ PSN_W-1:0] horizon_gap;
-  logic       [ PSN_W-1:0] live_next;
-  logic                    read_request;
-  logic       [       4:0] reads_issued;
-  logic       [       4:0] reads_left;
-  logic       [       4:0] read_limit;
-  logic       [       4:0] read_limit_q;
+  logic                    gate_issue;
+  logic                    gate_walk;
   logic                    gate_after_issue;
   logic                    gate_after_walk;
 
@@ -352,11 +304,8 @@ module lyr_rtx
   logic                    decide_ack;
   logic                    decide_rec;
   logic                    fire_live;
-  logic                    retry_out;
-  logic                    rnr_out;
   logic                    move_error;
   logic                    move_reset;
-  logic                    move_any;
   cause_t                  cause_new;
   logic       [ PSN_W-1:0] err_psn;
 
@@ -788,172 +737,59 @@ module lyr_rtx
 
   assign alloc_next = (free_len != '0) ? free_head : PTR_W'(fresh);
 
-  // During a replay a message's first record stands for its first packet
-  // only, while the packets after it are still below the horizon and each
-  // brings a replay record of its own.
-  assign horizon_gap = row_rdata.mode.run.horizon - iss_head.first_psn;
-  assign live_cut = iss_head.kind == ISS_MESSAGE && iss_head.wqe_op != 2'(WQE_READ)
-      && row_rdata.mode.run.replay && horizon_gap != '0 && !horizon_gap[PSN_W-1];
-  assign live_next = live_cut ? iss_head.first_psn + 1'b1 : psn_plus;
+  lyr_rtx_rows #(
+      .CFG        (CFG),
+      .row_t      (qp_row_t),
+      .cause_t    (cause_t),
+      .issue_rec_t(issue_rec_t),
+      .rtx_cfg_t  (rtx_cfg_t)
+  ) u_rows (
+      .job           (job),
+      .rec_kind      (rec_kind),
+      .known_q       (known_q),
+      .row_rdata     (row_rdata),
+      .row_q         (row_q),
+      .iss_head      (iss_head),
+      .cfg_head      (cfg_head),
+      .alloc_ptr     (alloc_ptr),
+      .psn_plus      (psn_plus),
+      .una_abs       (una_abs),
+      .retired_any   (retired_any),
+      .new_head      (new_head),
+      .new_empty     (new_empty),
+      .retired_cnt   (retired_cnt),
+      .read_freed    (read_freed),
+      .rel_una       (rel_una),
+      .walk_implied  (walk_implied),
+      .is_rsp        (ack_head.is_rd_rsp),
+      .replay_on     (replay_on),
+      .rel_horizon   (rel_horizon),
+      .row_rewound   (row_rewound),
+      .live_psn      (live_psn),
+      .oldest_idx    (oldest_idx),
+      .cause_psn     (cause_psn),
+      .rec_idx       (rec_idx),
+      .rec_syndrome  (rec_syndrome),
+      .rec_psn       (rec_psn),
+      .rec_is_nak    (rec_is_nak),
+      .list_was_empty(list_was_empty),
+      .row_update    (row_update),
+      .row_finish    (row_finish),
+      .row_trunc     (row_trunc),
+      .row_fired     (row_fired),
+      .move_error    (move_error),
+      .move_reset    (move_reset),
+      .cause_new     (cause_new),
+      .err_psn       (err_psn),
+      .horizon_new   (horizon_new),
+      .replay_after  (replay_after),
+      .gate_issue    (gate_issue),
+      .gate_walk     (gate_walk)
+  );
 
-  // Read requests in the list, against the QP's limit (0 stands for 16)
-  assign read_request = iss_head.wqe_op == 2'(WQE_READ);
-  assign reads_issued = (list_was_empty ? '0 : row_rdata.reads) + 5'(read_request);
-  assign reads_left = row_q.reads - 5'(read_freed);
-  assign read_limit = (row_rdata.max_rd == '0) ? 5'd16 : row_rdata.max_rd;
-  assign read_limit_q = (row_q.max_rd == '0) ? 5'd16 : row_q.max_rd;
   assign gate_after_issue = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)
-      && read_request && reads_issued < read_limit;
-  assign gate_after_walk = state == ST_FINISH && read_freed && reads_left < read_limit_q;
-  assign list_was_empty = !known_q || row_rdata.empty;
-
-  always_comb begin
-    row_update = row_rdata;
-    unique case (job)
-      JOB_APPEND, JOB_EXTEND: begin
-        if (list_was_empty) begin
-          row_update.head = alloc_ptr;
-          if (!known_q) row_update.una = iss_head.first_psn;
-        end
-        row_update.tail  = alloc_ptr;
-        row_update.empty = 1'b0;
-        row_update.count = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
-        row_update.nxt   = psn_plus;
-        row_update.reads = reads_issued;
-        if (row_rdata.state == QPS_RTS) row_update.mode.run.live = live_next;
-        if (job == JOB_APPEND) begin
-          row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
-          row_update.tail_entry.slots     = iss_head.slots;
-          row_update.tail_entry.op        = iss_head.wqe_op;
-          row_update.tail_entry.first_psn = iss_head.first_psn;
-        end
-      end
-      JOB_LIVE: if (row_rdata.state == QPS_RTS) row_update.mode.run.live = psn_plus;
-      JOB_CONFIG: begin
-        if (cfg_head.modify) begin
-          row_update.state = cfg_head.state;
-        end else begin
-          if (list_was_empty) begin
-            row_update       = '0;
-            row_update.empty = 1'b1;
-            row_update.una   = cfg_head.psn;
-            row_update.nxt   = cfg_head.psn;
-          end
-          row_update.state            = cfg_head.state;
-          row_update.cqn              = cfg_head.cqn;
-          row_update.pmtu             = cfg_head.pmtu;
-          row_update.timeout          = cfg_head.timeout;
-          row_update.retry_cnt        = cfg_head.retry_cnt;
-          row_update.rnr_retry        = cfg_head.rnr_retry;
-          row_update.max_rd           = cfg_head.max_rd;
-          row_update.retry.retry_left = cfg_head.retry_cnt;
-          row_update.retry.rnr_left   = cfg_head.rnr_retry;
-        end
-      end
-      default:  ;
-    endcase
-  end
-
-  // new PSNs acknowledged by an ACK or Read response reload the retry counts
-  always_comb begin
-    row_finish     = row_q;
-    row_finish.una = una_abs;
-    if (retired_any) begin
-      row_finish.head  = new_head;
-      row_finish.empty = new_empty;
-      row_finish.count = row_q.count - retired_cnt;
-      row_finish.reads = reads_left;
-    end
-    if (job == JOB_ACK && rel_una != '0 && !walk_implied) begin
-      row_finish.retry.retry_left = row_q.retry_cnt;
-      row_finish.retry.rnr_left   = row_q.rnr_retry;
-      row_finish.retry.nak_valid  = 1'b0;
-      if (ack_head.is_rd_rsp) row_finish.mode.run.ignore = 1'b0;
-    end
-    if (replay_on && rel_una >= rel_horizon) begin
-      row_finish.mode.run.replay = 1'b0;
-      row_finish.mode.run.ignore = 1'b0;
-    end
-  end
-
-  always_comb begin
-    row_fired                = row_q;
-    row_fired.retry.rnr_wait = 1'b0;
-  end
-
-  // recovery outcome, from the row after the walk of a NAK
-  assign seq_like = rec_kind == REC_SEQ || rec_kind == REC_TIMEOUT || rec_kind == REC_IMPLIED;
-  assign retry_out = seq_like && row_q.retry.retry_left == '0;
-
-  // A timeout or an implied sequence error starts a replay, and a rewind
-  // during a replay moves its horizon on to the live PSN if that is further.
-  assign start_replay = rec_kind == REC_TIMEOUT || rec_kind == REC_IMPLIED;
-  assign replay_after = start_replay || replay_on;
-  assign horizon_new = replay_on && live_psn - row_q.una <= row_q.mode.run.horizon - row_q.una
-      ? row_q.mode.run.horizon : live_psn;
-  assign rnr_out = rec_kind == REC_RNR && row_q.retry.rnr_left == '0;
-  assign move_error = job == JOB_REC && (rec_kind == REC_FATAL || rec_kind == REC_RD_ERR
-      || rec_kind == REC_TO_ERROR || retry_out || rnr_out);
-  assign move_reset = job == JOB_REC && rec_kind == REC_TO_RESET;
-  assign move_any = move_error || move_reset;
-
-  always_comb begin
-    cause_new          = '0;
-    cause_new.valid    = rec_kind != REC_TO_ERROR;
-    cause_new.wqe_idx  = (rec_kind == REC_RD_ERR) ? rec_idx : oldest_idx;
-    cause_new.syndrome = rec_is_nak ? rec_syndrome : '0;
-    err_psn            = row_q.una;
-    unique case (rec_kind)
-      REC_FATAL: begin
-        cause_new.status = 3'(CST_REMOTE_INVALID);
-        if (rec_syndrome[4:0] == 5'd2) cause_new.status = 3'(CST_REMOTE_ACCESS);
-        if (rec_syndrome[4:0] == 5'd3) cause_new.status = 3'(CST_REMOTE_OP);
-        err_psn = rec_psn;
-      end
-      REC_RNR: begin
-        cause_new.status = 3'(CST_RNR_EXCEEDED);
-        err_psn          = rec_psn;
-      end
-      REC_RD_ERR: begin
-        cause_new.status = 3'(CST_LOCAL_ACCESS);
-        err_psn          = cause_psn;
-      end
-      default: cause_new.status = 3'(CST_RETRY_EXCEEDED);
-    endcase
-  end
-
-  always_comb begin
-    row_trunc                  = row_rewound;
-    row_trunc.reads            = '0;
-    row_trunc.mode.run.live    = row_q.una;
-    row_trunc.mode.run.replay  = replay_after;
-    row_trunc.mode.run.horizon = replay_after ? horizon_new : row_q.mode.run.horizon;
-    if (move_any) begin
-      row_trunc       = row_q;
-      row_trunc.empty = 1'b1;
-      row_trunc.count = '0;
-      row_trunc.una   = live_psn;
-      row_trunc.nxt   = live_psn;
-      row_trunc.state = move_reset ? QPS_RESET : QPS_ERROR;
-      row_trunc.mode  = '0;
-      if (!move_reset) row_trunc.mode.fail.cause = cause_new;
-      row_trunc.reads           = '0;
-      row_trunc.retry.rnr_wait  = 1'b0;
-      row_trunc.retry.nak_valid = 1'b0;
-    end else if (rec_kind == REC_RNR) begin
-      row_trunc.retry.rnr_wait = 1'b1;
-      if (row_q.retry.rnr_left != RNR_UNLIMITED) begin
-        row_trunc.retry.rnr_left = row_q.retry.rnr_left - 1'b1;
-      end
-    end else begin
-      row_trunc.retry.retry_left = row_q.retry.retry_left - 1'b1;
-      if (start_replay) row_trunc.mode.run.ignore = 1'b1;
-      if (rec_kind == REC_SEQ) begin
-        row_trunc.retry.nak_valid = 1'b1;
-        row_trunc.retry.nak_psn   = rec_psn;
-      end
-    end
-  end
+      && gate_issue;
+  assign gate_after_walk = state == ST_FINISH && gate_walk;
 
   // ===========================================================================
   // Engine sequencing
@@ -964,19 +800,19 @@ module lyr_rtx
   // During a replay the window reaches at least to the horizon, and nothing at
   // or past the live PSN is acknowledged. A Read response there is dropped, and
   // an ACK or NAK is cut back to it in the bound step.
-  assign replay_on  = row_q.state == QPS_RTS && row_q.mode.run.replay;
-  assign walk_drop  = state_drop || !window_hit || rsp_beyond;
-  assign ack_void   = !walk_drop && (row_q.empty || rel_psn_plus == '0);
+  assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
+  assign walk_drop = state_drop || !window_hit || rsp_beyond;
+  assign ack_void = !walk_drop && (row_q.empty || rel_psn_plus == '0);
   assign decide_ack = state == ST_DECIDE && job == JOB_ACK;
   assign decide_rec = state == ST_DECIDE && job == JOB_REC;
-  assign fire_live  = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
+  assign fire_live = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
   assign fire_write = state == ST_DECIDE && job == JOB_FIRE && fire_live;
 
   // A NAK at p acknowledges the PSNs before p, so its walk runs to p - 1. A
   // sequence NAK at the PSN of the last sequence NAK rewind, with nothing
   // acknowledged since, is a copy.
   assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
-  assign nak_skip   = rel_psn_plus == '0;
+  assign nak_skip = rel_psn_plus == '0;
 
   always_comb begin
     unique case (rec_kind)
@@ -1230,225 +1066,78 @@ module lyr_rtx
   end
 
   // ===========================================================================
-  // Timer commands
+  // Timer commands, scheduler blocking and statistics
   // ===========================================================================
 
-  // The ACK timer runs while the list holds entries. An RNR wait owns the
-  // QP's deadline, so nothing else arms or disarms it meanwhile.
-
-  logic           tmr_push;
-  tmr_cmd_t       tmr_push_cmd;
-  logic           tmr_in_ready;
-  logic           tmr_cmd_valid;
-  tmr_cmd_t       tmr_cmd;
-  logic           tmr_cmd_ready;
-  logic           tmr_active;
-  logic     [1:0] tmr_count_unused;
-
-  always_comb begin
-    tmr_push          = 1'b0;
-    tmr_push_cmd      = '0;
-    tmr_push_cmd.qpn  = row_key;
-    tmr_push_cmd.op   = TMR_ACK;
-    tmr_push_cmd.code = row_q.timeout;
-    if (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)) begin
-      tmr_push          = list_was_empty && known_q && !row_rdata.retry.rnr_wait;
-      tmr_push_cmd.code = row_rdata.timeout;
-    end
-    if (state == ST_FINISH && job == JOB_ACK) begin
-      tmr_push = rel_una != '0 && !row_q.retry.rnr_wait;
-      if (row_finish.empty) tmr_push_cmd.op = TMR_DISARM;
-    end
-    if (fire_write) tmr_push = !row_q.empty;
-    if (state == ST_TRUNC) begin
-      tmr_push = 1'b1;
-      if (move_any || !trunc_keep) tmr_push_cmd.op = TMR_DISARM;
-      if (!move_any && rec_kind == REC_RNR) begin
-        tmr_push_cmd.op   = TMR_RNR;
-        tmr_push_cmd.code = rec_syndrome[4:0];
-      end
-    end
-    if (tmr_push_cmd.op == TMR_DISARM) tmr_push_cmd.code = '0;
-  end
-
-  lyr_fifo #(
-      .T    (tmr_cmd_t),
-      .DEPTH(TMR_DEPTH)
-  ) u_tmr_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tmr_push),
-      .in_data  (tmr_push_cmd),
-      .in_ready (tmr_in_ready),
-      .out_valid(tmr_cmd_valid),
-      .out_data (tmr_cmd),
-      .out_ready(tmr_cmd_ready),
-      .count    (tmr_count_unused)
-  );
-
-  lyr_rtx_timer #(
-      .CFG       (CFG),
-      .tmr_cmd_t (tmr_cmd_t),
-      .tmr_fire_t(tmr_fire_t)
-  ) u_timer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .active    (tmr_active),
-      .prescale  (glb_cfg.prescale),
-      .cmd_valid (tmr_cmd_valid),
-      .cmd       (tmr_cmd),
-      .cmd_ready (tmr_cmd_ready),
-      .fire_valid(tmr_fire_valid),
-      .fire      (tmr_fire),
-      .fire_ready(tmr_fire_ready)
-  );
-
-  // ===========================================================================
-  // Scheduler blocking
-  // ===========================================================================
-
-  // Up to two updates per record leave one per cycle. The Read gate update
-  // goes first, so that a scheduler which does not yet tell the two apart
-  // still ends with the QP blocked.
-
-  typedef struct packed {
-    logic [QPN_W-1:0] qpn;
-    logic             set;
-    logic             read;
-  } block_msg_t;
-
-  logic       block_load;
-  logic       config_unblock;
-  logic       block_two;
-  block_msg_t block_first;
-  block_msg_t block_second;
-  block_msg_t block_head;
-  block_msg_t block_next;
+  logic tmr_in_ready;
+  logic tmr_cmd_valid;
+  logic tmr_active;
+  logic config_unblock;
 
   // A context WRITE lifts the block of a QP left in error or in an RNR wait.
   assign config_unblock = state == ST_WRITE && job == JOB_CONFIG && !cfg_head.modify
       && list_was_empty && known_q
       && (row_rdata.state == QPS_ERROR || row_rdata.retry.rnr_wait);
 
-  always_comb begin
-    block_load       = 1'b0;
-    block_two        = 1'b0;
-    block_first      = '0;
-    block_first.qpn  = row_key;
-    block_first.read = 1'b1;
-    block_second     = '0;
-    block_second.qpn = row_key;
-    if (config_unblock) begin
-      block_load = 1'b1;
-      block_two  = 1'b1;
-    end
-    if (state == ST_TRUNC && move_any) begin
-      block_load       = 1'b1;
-      block_two        = 1'b1;
-      block_second.set = move_error;
-    end
-    if (state == ST_TRUNC && !move_any) begin
-      block_load       = 1'b1;
-      block_two        = rec_kind == REC_RNR;
-      block_second.set = 1'b1;
-    end
-    if (gate_after_issue || gate_after_walk) block_load = 1'b1;
-    if (fire_write) begin
-      block_load       = 1'b1;
-      block_first.read = 1'b0;
-    end
-  end
+  lyr_rtx_notify #(
+      .CFG       (CFG),
+      .row_t     (qp_row_t),
+      .tmr_cmd_t (tmr_cmd_t),
+      .tmr_fire_t(tmr_fire_t),
+      .stat_ev_t (stat_ev_t)
+  ) u_notify (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .prescale        (glb_cfg.prescale),
+      .state           (state),
+      .job             (job),
+      .rec_kind        (rec_kind),
+      .row_key         (row_key),
+      .row_rdata       (row_rdata),
+      .row_q           (row_q),
+      .row_finish      (row_finish),
+      .list_was_empty  (list_was_empty),
+      .known_q         (known_q),
+      .rel_una         (rel_una),
+      .discard         (discard),
+      .fire_write      (fire_write),
+      .move_error      (move_error),
+      .move_reset      (move_reset),
+      .trunc_keep      (trunc_keep),
+      .rec_code        (rec_syndrome[4:0]),
+      .config_unblock  (config_unblock),
+      .gate_after_issue(gate_after_issue),
+      .gate_after_walk (gate_after_walk),
+      .decide_ack      (decide_ack),
+      .decide_rec      (decide_rec),
+      .walk_drop       (walk_drop),
+      .rec_drop        (rec_drop),
+      .rec_is_nak      (rec_is_nak),
+      .state_drop      (state_drop),
+      .bad_rsp         (bad_rsp),
+      .cause_valid     (cause_new.valid),
+      .cause_status    (cause_new.status),
+      .err_psn         (err_psn),
+      .implied_ack     (implied_ack),
+      .take_junk       (take_junk),
+      .implied         (implied),
+      .rd_err_taken    (rd_err_valid && rd_err_ready),
+      .take_other      (take_other),
+      .tmr_in_ready    (tmr_in_ready),
+      .tmr_cmd_valid   (tmr_cmd_valid),
+      .tmr_active      (tmr_active),
+      .fire_valid      (tmr_fire_valid),
+      .fire            (tmr_fire),
+      .fire_ready      (tmr_fire_ready),
+      .block_valid     (block_valid),
+      .block_qpn       (block_qpn),
+      .block_set       (block_set),
+      .block_read      (block_read),
+      .block_count     (block_count),
+      .stat_ev         (stat_ev)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_count <= '0;
-      block_head  <= '0;
-      block_next  <= '0;
-    end else if (block_load) begin
-      block_count <= block_two ? 2'd2 : 2'd1;
-      block_head  <= block_first;
-      block_next  <= block_second;
-    end else if (block_count != '0) begin
-      block_count <= block_count - 1'b1;
-      block_head  <= block_next;
-    end
-  end
-
-  assign block_valid = block_count != '0;
-  assign block_qpn   = block_head.qpn;
-  assign block_set   = block_head.set;
-  assign block_read  = block_head.read;
-  assign room        = block_count == '0 && tmr_in_ready;
-
-  // ===========================================================================
-  // Statistics
-  // ===========================================================================
-
-  logic rec_taken;
-  logic nak_code_access;
-  logic nak_code_op;
-
-  assign rec_taken = decide_rec && !rec_drop;
-  assign nak_code_access = rec_syndrome[4:0] == 5'd2;
-  assign nak_code_op = rec_syndrome[4:0] == 5'd3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_ev <= '0;
-    end else begin
-      stat_ev <= '0;
-      stat_ev.nak_seq <= rec_taken && rec_kind == REC_SEQ
-          || state == ST_TRUNC && rec_kind == REC_IMPLIED && implied_ack;
-      stat_ev.nak_rnr <= rec_taken && rec_kind == REC_RNR;
-      stat_ev.nak_invalid_req   <= rec_taken && rec_kind == REC_FATAL && !nak_code_access
-          && !nak_code_op;
-      stat_ev.nak_remote_access <= rec_taken && rec_kind == REC_FATAL && nak_code_access;
-      stat_ev.nak_remote_op <= rec_taken && rec_kind == REC_FATAL && nak_code_op;
-      stat_ev.timeout <= rec_taken && rec_kind == REC_TIMEOUT;
-      stat_ev.drop_state        <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
-          && state_drop;
-      stat_ev.drop_window       <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
-          && !state_drop || bad_rsp;
-      if (state == ST_TRUNC) begin
-        stat_ev.retx      <= move_any ? '0 : discard;
-        stat_ev.rnr_wait  <= !move_any && rec_kind == REC_RNR;
-        stat_ev.err_valid <= move_error && cause_new.valid;
-        stat_ev.err_qpn   <= row_key;
-        stat_ev.err_cause <= cmpl_status_e'(8'(cause_new.status));
-        stat_ev.err_psn   <= err_psn;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Event counters
-  // ===========================================================================
-
-  localparam int EVENT_W = 32;
-
-  logic [EVENT_W-1:0] cnt_drop;
-  logic [EVENT_W-1:0] cnt_nak;
-  logic [EVENT_W-1:0] cnt_implied;
-  logic [EVENT_W-1:0] cnt_rd_err;
-  logic [EVENT_W-1:0] cnt_hold_ack;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_drop     <= '0;
-      cnt_nak      <= '0;
-      cnt_implied  <= '0;
-      cnt_rd_err   <= '0;
-      cnt_hold_ack <= '0;
-    end else begin
-      if (decide_ack && walk_drop || bad_rsp || decide_rec && rec_drop && rec_is_nak) begin
-        cnt_drop <= cnt_drop + 1'b1;
-      end
-      if (take_junk || rec_taken && rec_is_nak) cnt_nak <= cnt_nak + 1'b1;
-      if (implied && job == JOB_ACK) cnt_implied <= cnt_implied + 1'b1;
-      if (rd_err_valid && rd_err_ready) cnt_rd_err <= cnt_rd_err + 1'b1;
-      if (take_other) cnt_hold_ack <= cnt_hold_ack + 1'b1;
-    end
-  end
+  assign room = block_count == '0 && tmr_in_ready;
 
   // ===========================================================================
   // Activity
@@ -1459,7 +1148,7 @@ module lyr_rtx
       || block_count != '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_head_valid, ack_head_valid, ack_head.bth_opcode, retire_entry.slots, retire_entry.first_psn,
+  assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid, ack_head.bth_opcode, retire_entry.slots, retire_entry.first_psn,
       cmpl_in_ready, hold_held, hold_qpn, head_entry.done, head_entry.last_psn,
       head_entry.head.first_psn, head_entry.head.slots, cfg_head.qpn, iss_head.qpn,
       ack_head.qpn, err_head.qpn, fire_head, flush_q.slots, flush_q.qpn, row_q.max_rd,
@@ -1532,13 +1221,6 @@ module lyr_rtx
       state == ST_WRITE || state == ST_CHECK || state == ST_FLUSH |-> row_fresh)
   else $error("lyr_rtx: QP %0d row used without a read", row_key);
 
-  a_tmr_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tmr_push |-> tmr_in_ready)
-  else $error("lyr_rtx: timer command queue overflow");
-
-  a_block_room :
-  assert property (@(posedge clk) disable iff (!rst_n) block_load |-> block_count == '0)
-  else $error("lyr_rtx: scheduler update lost");
 `endif
 
 endmodule

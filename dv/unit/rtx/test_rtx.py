@@ -15,7 +15,10 @@ SOURCES = [
     "rtl/lyr_regs_pkg.sv",
     "rtl/lyr_fifo.sv",
     "rtl/lyr_ram_1p.sv",
+    "rtl/lyr_rtx_pkg.sv",
     "rtl/lyr_rtx_walk.sv",
+    "rtl/lyr_rtx_rows.sv",
+    "rtl/lyr_rtx_notify.sv",
     "rtl/lyr_rtx_select.sv",
     "rtl/lyr_rtx_recover.sv",
     "dv/unit/rtx/lyr_rtx_timer_tb.sv",
@@ -569,7 +572,7 @@ class FireChannel(Channel):
     """Timer fires, driven through the testbench timer's control signals."""
 
     def __init__(self, dut):
-        timer = dut.u_timer
+        timer = dut.u_notify.u_timer
         super().__init__(timer, "tb_fire_valid", None, "fire_ready", TMR_FIRE)
         self.timer = timer
 
@@ -636,10 +639,10 @@ class Bench:
         dut.qpc_rsp.value = 0
         dut.flush_ready.value = 0
         dut.flush_rec.value = 0
-        dut.u_timer.tb_cmd_ready.value = 1
-        dut.u_timer.tb_fire_qpn.value = 0
-        dut.u_timer.tb_fire_kind.value = 0
-        dut.u_timer.tb_active.value = 0
+        dut.u_notify.u_timer.tb_cmd_ready.value = 1
+        dut.u_notify.u_timer.tb_fire_qpn.value = 0
+        dut.u_notify.u_timer.tb_fire_kind.value = 0
+        dut.u_notify.u_timer.tb_active.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -655,7 +658,7 @@ class Bench:
             for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
                          "flush_rec_ready", "cmpl_valid", "credit_ret_valid", "block_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
-            assert int(dut.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
+            assert int(dut.u_notify.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.pending = None
@@ -724,7 +727,7 @@ class Bench:
         if int(dut.block_valid.value):
             recovery["block"] = (int(dut.block_qpn.value), int(dut.block_set.value),
                                  int(dut.block_read.value))
-        timer = dut.u_timer
+        timer = dut.u_notify.u_timer
         if int(timer.cmd_valid.value) and int(timer.cmd_ready.value):
             recovery["timer"] = unpack(TMR_CMD, int(timer.cmd.value))
         stat = unpack(STAT_EV, int(dut.stat_ev.value))
@@ -991,10 +994,10 @@ class Bench:
     def counters(self):
         dut = self.dut
         return {
-            "drop": int(dut.cnt_drop.value),
-            "nak": int(dut.cnt_nak.value),
-            "implied": int(dut.cnt_implied.value),
-            "rd_err": int(dut.cnt_rd_err.value),
+            "drop": int(dut.u_notify.cnt_drop.value),
+            "nak": int(dut.u_notify.cnt_nak.value),
+            "implied": int(dut.u_notify.cnt_implied.value),
+            "rd_err": int(dut.u_notify.cnt_rd_err.value),
         }
 
     def fire(self, qpn, kind=TMR_ACK):
