@@ -830,7 +830,8 @@ module lyr_rtx
       default: rec_drop = !known_q;
     endcase
   end
-  assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip : walk_drop || ack_void;
+  assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
+      : job != JOB_ACK || walk_drop || ack_void;
   assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
   assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
   assign ack_pop = take_junk || state == ST_RELEASE && rec_nak

@@ -794,6 +794,13 @@ class Bench:
                          record["modify"], record["retry_cnt"], record["rnr_retry"],
                          record["timeout"])
             self.pmtu.setdefault(record["qpn"], record["pmtu"])
+            if not record["modify"]:
+                # the QP context starts where the configuration puts the send state
+                requester = self.requesters.get(record["qpn"])
+                word = self.contexts.get(record["qpn"], 0x5A5A << 300 | 0x33 << 100)
+                word = field_set(word, SEND_PSN, record["psn"])
+                self.contexts[record["qpn"]] = field_set(
+                    word, SEND_WQE, requester.ring_start if requester else 0)
         if picks["take_append"] or picks["take_extend"] or picks["take_live"] or picks["take_other"]:
             record = self.accepted["iss"].popleft()
             model.issue(record["kind"], record["qpn"], record["wqe_idx"], record["slots"],
@@ -1020,6 +1027,7 @@ class Requester:
         self.psn = psn
         self.start = psn
         self.wqe_idx = ring_start
+        self.ring_start = ring_start
         self.sent = psn             # one past the newest PSN the peer may acknowledge
         self.acked = psn            # peer's view of the oldest unacknowledged PSN
         self.reads = deque()        # (first, last) response ranges, in order
@@ -2019,3 +2027,55 @@ async def test_split_read_rewind(dut):
     check_all_completed(bench, [qp])
     assert bench.model.in_use == 0
     assert int(dut.free_len.value) == int(dut.fresh.value)
+
+
+# -----------------------------------------------------------------------------
+# Errors and resets under traffic
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_random_errors(dut):
+    """Read errors, MODIFY to ERROR and to RESET on random QPs while the others run."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 8, (qpn * 0x3001 + 0xFFFF80) % PSN_MOD)
+                  for qpn in (2, 3, 5, 8, 13, 21, 34, 55)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    for requester in requesters:
+        random_messages(requester, 25, 6)
+    peer = Peer(bench, requesters, swap_rate=0.0)
+    bench.cmpl_ready_rate = 0.8
+    rng = bench.rng
+    reset = set()
+    struck = set()
+    for cycle in range(6000):
+        if cycle % 400 == 200 and len(struck) < 6:
+            victim = rng.choice([r for r in requesters if r.qpn not in struck])
+            struck.add(victim.qpn)
+            peer.requesters.pop(victim.qpn)
+            # the QP stops issuing: records not yet presented are never sent
+            bench.iss.queue = deque(r for r in bench.iss.queue if r["qpn"] != victim.qpn)
+            kind = rng.choice(("rd_err", "error", "reset"))
+            if kind == "rd_err":
+                bench.rd_err.queue.append(
+                    {"qpn": victim.qpn, "wqe_idx": rng.choice(list(victim.wqes))})
+            elif kind == "error":
+                victim.modify(QPS_ERROR)
+            else:
+                victim.modify(QPS_RESET)
+                reset.add(victim.qpn)
+            dut._log.info("cycle %d: %s on QP %d", cycle, kind, victim.qpn)
+        if cycle % 97 == 50:
+            bench.fire(rng.choice(requesters).qpn, TMR_RNR)
+        peer.tick()
+        await bench.run(1)
+    await settle(bench, peer)
+    live = [r for r in requesters if r.qpn not in reset]
+    check_all_completed(bench, live)
+    errors = [e for e in bench.model.errors]
+    assert bench.err_events == errors
+    dut._log.info("outcomes %s, errors %s", [o.kind for o in bench.outcomes], errors)
+    assert int(dut.free_len.value) == int(dut.fresh.value), "tracking entries lost"
