@@ -249,12 +249,14 @@ module lyr_rtx_notify
       stat_ev.drop_window       <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
           && !state_drop || bad_rsp;
       if (state == ST_TRUNC) begin
-        stat_ev.retx      <= move_any ? '0 : discard;
-        stat_ev.rnr_wait  <= !move_any && rec_kind == REC_RNR;
-        stat_ev.err_valid <= move_error && cause_valid;
-        stat_ev.err_qpn   <= row_key;
-        stat_ev.err_cause <= cmpl_status_e'(8'(cause_status));
-        stat_ev.err_psn   <= err_psn;
+        stat_ev.retx     <= move_any ? '0 : discard;
+        stat_ev.rnr_wait <= !move_any && rec_kind == REC_RNR;
+        if (move_error && cause_valid) begin
+          stat_ev.err_valid <= 1'b1;
+          stat_ev.err_qpn   <= row_key;
+          stat_ev.err_cause <= cmpl_status_e'(8'(cause_status));
+          stat_ev.err_psn   <= err_psn;
+        end
       end
     end
   end

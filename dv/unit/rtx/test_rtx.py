@@ -606,6 +606,7 @@ class Bench:
         self.credit_pulses = 0
         self.on_issue = None
         self.on_cycle = None
+        self.on_outcome = None
         self.walk_waits = 0
         self.contexts = {}          # QP context words of the QP context store model
         self.qpc_reads = deque()    # [cycles left, qpn]
@@ -893,6 +894,8 @@ class Bench:
         outcome, marks, context = self.expected
         self.expected = None
         self.outcomes.append(outcome)
+        if self.on_outcome:
+            self.on_outcome(outcome)
         writes = self.qpc_writes[marks[0]:]
         flushes = self.flushes[marks[1]:]
         blocks = [b for b in self.blocks[marks[2]:] if b[0] == qpn]
@@ -2079,3 +2082,116 @@ async def test_random_errors(dut):
     assert bench.err_events == errors
     dut._log.info("outcomes %s, errors %s", [o.kind for o in bench.outcomes], errors)
     assert int(dut.free_len.value) == int(dut.fresh.value), "tracking entries lost"
+
+
+# -----------------------------------------------------------------------------
+# Go-back-N under traffic
+# -----------------------------------------------------------------------------
+
+
+class RewindPeer:
+    """In-order responder for Sends and Writes that loses packets, answers RNR and times out.
+
+    After each rewind the segmenter model sends the issue records again from the rewind PSN,
+    with a replay record per packet below the horizon.
+    """
+
+    def __init__(self, bench, requesters, faults=6):
+        self.bench = bench
+        self.rng = bench.rng
+        self.requesters = {r.qpn: r for r in requesters}
+        self.sent = {r.qpn: r.psn for r in requesters}
+        self.acked = {r.qpn: r.psn for r in requesters}
+        self.faults = {r.qpn: faults for r in requesters}
+        self.waiting = set()
+        self.plans = {r.qpn: [] for r in requesters}
+        bench.on_issue = self.issued
+        bench.on_outcome = self.rewound
+
+    def message(self, requester, op, packets):
+        first = requester.psn
+        requester.message(op, packets)
+        self.plans[requester.qpn].append(
+            (op, first, psn_add(first, packets - 1), self.bench.iss.queue[-1]["slots"]))
+
+    def issued(self, record):
+        qpn = record["qpn"]
+        if qpn in self.sent and record["kind"] != ISS_HOLD_ACK:
+            self.sent[qpn] = psn_add(record["last_psn"], 1)
+
+    def rewound(self, outcome):
+        qpn = outcome.qpn
+        if outcome.kind != "rewind" or qpn not in self.sent:
+            return
+        requester = self.requesters[qpn]
+        self.sent[qpn] = outcome.psn
+        end = requester.psn
+        replay(requester, self.plans[qpn], (outcome.psn, outcome.wqe_idx, outcome.msg_ofs, 0),
+               horizon=outcome.horizon if outcome.replay else None)
+        assert requester.psn == end
+        if outcome.rnr_code is not None:
+            self.waiting.add(qpn)
+
+    def tick(self):
+        bench = self.bench
+        rng = self.rng
+        if len(bench.ack.queue) > 2 or bench.expected or rng.random() >= 0.3:
+            return
+        qpn = rng.choice(list(self.sent))
+        if qpn in self.waiting:
+            if rng.random() < 0.1:
+                self.waiting.discard(qpn)
+                bench.fire(qpn, TMR_RNR)
+            return
+        sent, acked = self.sent[qpn], self.acked[qpn]
+        ahead = psn_diff(sent, acked)
+        if ahead == 0 or ahead >= (1 << 23):
+            if ahead and rng.random() < 0.2:
+                bench.ack.queue.append({"qpn": qpn, "psn": psn_add(acked, -1)})
+            return
+        if self.faults[qpn] and rng.random() < 0.25:
+            self.faults[qpn] -= 1
+            kind = rng.choice(("seq", "rnr", "timeout"))
+            if kind == "seq":
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "syndrome": SYN_NAK_SEQ})
+            elif kind == "rnr":
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "syndrome": SYN_RNR | 3})
+            else:
+                bench.fire(qpn, TMR_ACK)
+            return
+        psn = psn_add(acked, rng.randint(0, ahead - 1))
+        bench.ack.queue.append({"qpn": qpn, "psn": psn})
+        self.acked[qpn] = psn_add(psn, 1)
+
+    def settled(self):
+        return all(self.acked[q] == r.psn for q, r in self.requesters.items())
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_random_go_back_n(dut):
+    """Sequence NAKs, RNR NAKs and timeouts with replays on six QPs under coalesced ACKs."""
+    bench = Bench(dut, 72)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 16, (qpn * 0x1F00F + 0xFFFFF0) % PSN_MOD)
+                  for qpn in (1, 4, 9, 16, 25, 36)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    peer = RewindPeer(bench, requesters)
+    for _ in range(30):
+        for requester in requesters:
+            peer.message(requester, bench.rng.choice((WQE_SEND, WQE_WRITE)), bench.rng.randint(1, 5))
+    bench.cmpl_ready_rate = 0.8
+    for _ in range(30000):
+        if peer.settled() and bench.quiet():
+            break
+        peer.tick()
+        await bench.run(1)
+    assert peer.settled(), "the peer did not see every PSN"
+    await bench.drain()
+    check_all_completed(bench, requesters)
+    kinds = [o.kind for o in bench.outcomes]
+    dut._log.info("%d rewinds, %d drops, stats %s", kinds.count("rewind"), kinds.count("drop"),
+                  {k: v for k, v in bench.stats.items() if v and k != "retx"})
+    assert kinds.count("rewind") > 5 and "error" not in kinds
+    assert bench.stats["nak_seq"] and bench.stats["nak_rnr"] and bench.stats["timeout"]
