@@ -191,7 +191,8 @@ module lyr_rtx_rows
   // A timeout or an implied sequence error starts a replay, and a rewind
   // during a replay moves its horizon on to the live PSN if that is further.
   assign start_replay = rec_kind == REC_TIMEOUT || rec_kind == REC_IMPLIED;
-  assign replay_after = start_replay || replay_on;
+  // A replay whose horizon is the rewind PSN itself has nothing to replay.
+  assign replay_after = (start_replay || replay_on) && horizon_new != row_q.una;
   assign horizon_new = replay_on && live_psn - row_q.una <= row_q.mode.run.horizon - row_q.una
       ? row_q.mode.run.horizon : live_psn;
   assign rnr_out = rec_kind == REC_RNR && row_q.retry.rnr_left == '0;
@@ -250,7 +251,7 @@ module lyr_rtx_rows
       end
     end else begin
       row_trunc.retry.retry_left = row_q.retry.retry_left - 1'b1;
-      if (start_replay) row_trunc.mode.run.ignore = 1'b1;
+      if (start_replay && replay_after) row_trunc.mode.run.ignore = 1'b1;
       if (rec_kind == REC_SEQ) begin
         row_trunc.retry.nak_valid = 1'b1;
         row_trunc.retry.nak_psn   = rec_psn;
