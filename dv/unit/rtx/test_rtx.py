@@ -2098,7 +2098,7 @@ class RewindPeer:
     with a replay record per packet below the horizon.
     """
 
-    def __init__(self, bench, requesters, faults=6):
+    def __init__(self, bench, requesters, faults=6, lose_rate=0.0):
         self.bench = bench
         self.rng = bench.rng
         self.requesters = {r.qpn: r for r in requesters}
@@ -2106,6 +2106,7 @@ class RewindPeer:
         self.acked = {r.qpn: r.psn for r in requesters}
         self.faults = {r.qpn: faults for r in requesters}
         self.waiting = set()
+        self.lose_rate = lose_rate
         self.plans = {r.qpn: [] for r in requesters}
         bench.on_issue = self.issued
         bench.on_outcome = self.rewound
@@ -2138,6 +2139,15 @@ class RewindPeer:
         assert requester.psn == end
         if outcome.rnr_code is not None:
             self.waiting.add(qpn)
+        # a Read repeated from the rewind PSN is answered again from there
+        if self.read_at(qpn, outcome.psn) and psn_diff(self.acked[qpn], outcome.psn) < (1 << 23):
+            self.acked[qpn] = outcome.psn
+
+    def read_at(self, qpn, psn):
+        for op, first, last, _ in self.plans[qpn]:
+            if psn_diff(psn, first) <= psn_diff(last, first):
+                return op == WQE_READ
+        return False
 
     def tick(self):
         bench = self.bench
@@ -2167,7 +2177,17 @@ class RewindPeer:
             else:
                 bench.fire(qpn, TMR_ACK)
             return
-        psn = psn_add(acked, rng.randint(0, ahead - 1))
+        if self.read_at(qpn, acked):
+            # one response per PSN, now and then lost on the way
+            if rng.random() >= self.lose_rate:
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "is_rd_rsp": 1,
+                                        "bth_opcode": 0x0D})
+            self.acked[qpn] = psn_add(acked, 1)
+            return
+        psn = acked
+        while psn_diff(sent, psn) > 1 and not self.read_at(qpn, psn_add(psn, 1)) \
+                and rng.random() < 0.7:
+            psn = psn_add(psn, 1)
         bench.ack.queue.append({"qpn": qpn, "psn": psn})
         self.acked[qpn] = psn_add(psn, 1)
 
@@ -2210,3 +2230,37 @@ async def test_random_go_back_n(dut):
                   {k: v for k, v in bench.stats.items() if v and k != "retx"})
     assert kinds.count("rewind") > 2 and "error" not in kinds
     assert bench.stats["nak_seq"] and bench.stats["nak_rnr"] and bench.stats["timeout"]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_random_lost_responses(dut):
+    """Reads among Sends and Writes with lost responses: implied sequence errors and replays."""
+    bench = Bench(dut, 73)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 16, (qpn * 0x2F00F + 0xFFFFE0) % PSN_MOD)
+                  for qpn in (6, 7, 11, 19)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    peer = RewindPeer(bench, requesters, faults=2, lose_rate=0.1)
+    for _ in range(25):
+        for requester in requesters:
+            op = bench.rng.choice((WQE_SEND, WQE_WRITE, WQE_READ))
+            peer.message(requester, op, bench.rng.randint(1, 4))
+    for cycle in range(40000):
+        if peer.settled() and bench.quiet():
+            break
+        peer.tick()
+        if cycle % 500 == 499:
+            for qpn in peer.requesters:
+                qp = bench.model.qps[qpn]
+                if qp.messages and not qp.rnr_wait and peer.sent[qpn] == peer.acked[qpn]:
+                    bench.fire(qpn, TMR_ACK)
+        await bench.run(1)
+    assert peer.settled(), "the peer did not see every PSN"
+    await bench.drain()
+    check_all_completed(bench, requesters)
+    implied = [o for o in bench.outcomes if o.kind == "rewind" and o.implied]
+    dut._log.info("%d rewinds, %d implied, stats %s", len(bench.outcomes), len(implied),
+                  {k: v for k, v in bench.stats.items() if v and k != "retx"})
+    assert implied, "no lost response raised an implied sequence error"
