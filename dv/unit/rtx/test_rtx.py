@@ -2264,3 +2264,63 @@ async def test_random_lost_responses(dut):
     dut._log.info("%d rewinds, %d implied, stats %s", len(bench.outcomes), len(implied),
                   {k: v for k, v in bench.stats.items() if v and k != "retx"})
     assert implied, "no lost response raised an implied sequence error"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_replay_rules(dut):
+    """Window to the horizon, acknowledgements cut at the live PSN and a rewind during a replay."""
+    bench = Bench(dut, 63)
+    await bench.start()
+    qp = Requester(bench, 44, 17, 200)
+    qp.configure()
+    await bench.run(5)
+    wqes = []
+    for op, packets in ((WQE_SEND, 2), (WQE_WRITE, 3), (WQE_SEND, 1)):
+        first = qp.psn
+        qp.message(op, packets)
+        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    await bench.drain(400)
+
+    # a timeout goes back to 200 and replays up to the live PSN 206
+    bench.fire(44, TMR_ACK)
+    await bench.drain(400)
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.psn == 200 and outcome.horizon == 206
+    assert bench.timers.get(44) is None
+
+    # nothing is sent again yet: an ACK inside the old range acknowledges nothing
+    drops = bench.stats["drop_window"]
+    bench.ack.queue.append({"qpn": 44, "psn": 203})
+    await bench.drain(400)
+    assert bench.got.get(44, 0) == 0 and bench.stats["drop_window"] == drops
+
+    # the first Send again, then an old coalesced ACK that is cut back to it
+    bench.iss.queue.extend([
+        {"kind": ISS_MESSAGE, "qpn": 44, "wqe_idx": 0, "slots": wqes[0][3], "wqe_op": WQE_SEND,
+         "first_psn": 200, "last_psn": 201, "done": 1},
+        {"kind": ISS_REPLAY, "qpn": 44, "wqe_idx": 0, "slots": wqes[0][3], "wqe_op": WQE_SEND,
+         "first_psn": 201, "last_psn": 201, "done": 1}])
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 44, "psn": 204})
+    await bench.drain(400)
+    assert bench.got.get(44, 0) == 1 and bench.model.qps[44].una == 202
+
+    # the Write again up to 203, and a sequence NAK at 203 keeps the replay and its horizon
+    bench.iss.queue.extend([
+        {"kind": ISS_MESSAGE, "qpn": 44, "wqe_idx": 1, "slots": wqes[1][3], "wqe_op": WQE_WRITE,
+         "first_psn": 202, "last_psn": 204, "done": 1},
+        {"kind": ISS_REPLAY, "qpn": 44, "wqe_idx": 1, "slots": wqes[1][3], "wqe_op": WQE_WRITE,
+         "first_psn": 203, "last_psn": 203, "done": 1}])
+    await bench.drain(400)
+    rewind = await nak_and_wait(bench, 44, 203)
+    assert rewind[0] == 203
+    outcome = bench.outcomes[-1]
+    assert outcome.replay and outcome.horizon == 206
+
+    # the rest again, and the last ACK ends the replay at the horizon
+    replay(qp, wqes, rewind, horizon=206)
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 44, "psn": 205})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert not bench.model.qps[44].replay
