@@ -1166,8 +1166,9 @@ module lyr_rtx
 
   a_entry_for_append :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pick && room && iss_head_valid && iss_head.kind == ISS_MESSAGE && !entry_avail
-          && !take_cfg))
+      !(pick && room && iss_head_valid && !entry_avail && !take_cfg
+          && (iss_head.kind == ISS_MESSAGE || iss_head.kind == ISS_READ
+          || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ))))
   else $error("lyr_rtx: no tracking entry for an issue record");
 
   a_append_contiguous :
