@@ -4,6 +4,7 @@
 
 module lyr_rtx
   import lyr_pkg::*;
+  import lyr_rtx_pkg::*;
 #(
     parameter lyr_cfg_t CFG         = LYR_CFG,
     parameter type      rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
@@ -16,6 +17,8 @@ module lyr_rtx
     parameter type      cmpl_t      = lyr_pkg::cmpl_t,
     parameter type      wqe_flush_t = lyr_pkg::wqe_flush_t,
     parameter type      flush_rec_t = lyr_pkg::flush_rec_t,
+    parameter type      tmr_cmd_t   = lyr_pkg::tmr_cmd_t,
+    parameter type      tmr_fire_t  = lyr_pkg::tmr_fire_t,
     parameter type      stat_ev_t   = lyr_regs_pkg::stat_ev_t
 ) (
     input  logic clk,
@@ -86,9 +89,6 @@ module lyr_rtx
   localparam int CFG_DEPTH = 2;
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
-  localparam int EVENT_W = 32;
-  localparam logic [7:0] SYN_NAK_SEQ = 8'h60;
-
 
   // ===========================================================================
   // Table layouts
@@ -107,14 +107,58 @@ module lyr_rtx
     logic             done;
   } entry_t;
 
-  localparam int CFG_FIELDS_W = 3 + 3 + 5 + 3 + CQN_W + 3;
+  // error cause, completed by the flush record of its WQE
+  typedef struct packed {
+    logic              valid;
+    logic [2:0]        status;
+    logic [7:0]        syndrome;
+    logic [WIDX_W-1:0] wqe_idx;
+  } cause_t;
+
+  // replay state, kept while the QP is in RTS
+  typedef struct packed {
+    logic             replay;   // records may name PSNs not sent again yet
+    logic             ignore;   // out-of-order records wait for the expected response
+    logic [PSN_W-1:0] horizon;
+    logic [PSN_W-1:0] live;     // one past the newest PSN sent
+  } replay_t;
+
+  typedef struct packed {
+    logic [$bits(replay_t)-$bits(cause_t)-1:0] pad;
+    cause_t                                    cause;
+  } error_t;
+
+  // A QP in error keeps its cause where a QP in RTS keeps its replay.
+  typedef union packed {
+    replay_t run;
+    error_t  fail;
+  } mode_t;
+
+  // retry state
+  typedef struct packed {
+    logic [2:0]       retry_left;
+    logic [2:0]       rnr_left;
+    logic             rnr_wait;    // blocked until the RNR delay expires
+    logic             nak_valid;   // no PSN acknowledged since the last NAK rewind
+    logic [PSN_W-1:0] nak_psn;
+  } retry_t;
+
+  localparam int CFG_FIELDS_W = 5 + 5 + 3 + 3 + 5 + 3 + CQN_W + 3;
   localparam int LIST_W = 2 * PSN_W + 2 * PTR_W + 1 + CNT_W;
-  localparam int SPARE_W = ROW_W - CFG_FIELDS_W - LIST_W - $bits(entry_head_t);
+  localparam int SPARE_W = ROW_W - CFG_FIELDS_W - LIST_W - $bits(
+      entry_head_t
+  ) - $bits(
+      mode_t
+  ) - $bits(
+      retry_t
+  );
 
   // The tail entry's fixed fields sit in the row, so extending a Read writes
   // the pool without reading it first.
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
+    retry_t             retry;
+    mode_t              mode;
     logic [CNT_W-1:0]   count;       // entries in the list
     entry_head_t        tail_entry;
     logic [PSN_W-1:0]   nxt;         // one past the newest tracked PSN
@@ -122,6 +166,8 @@ module lyr_rtx
     logic [PTR_W-1:0]   tail;
     logic [PTR_W-1:0]   head;
     logic               empty;
+    logic [4:0]         reads;       // Read requests in the list
+    logic [4:0]         max_rd;
     logic [2:0]         rnr_retry;
     logic [2:0]         retry_cnt;
     logic [4:0]         timeout;
@@ -129,92 +175,6 @@ module lyr_rtx
     logic [CQN_W-1:0]   cqn;
     logic [2:0]         state;
   } qp_row_t;
-
-  // ===========================================================================
-  // Input queues
-  // ===========================================================================
-
-  logic                                 ready_en;
-
-  logic                                 iss_push;
-  logic                                 iss_in_ready;
-  logic                                 iss_head_valid;
-  issue_rec_t                           iss_head;
-  logic                                 iss_pop;
-
-  logic                                 ack_push;
-  logic                                 ack_in_ready;
-  logic                                 ack_head_valid;
-  ack_rec_t                             ack_head;
-  logic                                 ack_pop;
-
-  logic                                 cfg_push;
-  logic                                 cfg_in_ready;
-  logic                                 cfg_head_valid;
-  rtx_cfg_t                             cfg_head;
-  logic                                 cfg_pop;
-
-  logic       [$clog2(ISS_DEPTH+1)-1:0] iss_count_unused;
-  logic       [$clog2(ACK_DEPTH+1)-1:0] ack_count_unused;
-  logic       [$clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_en <= 1'b0;
-    else ready_en <= 1'b1;
-  end
-
-  assign iss_ready     = iss_in_ready && ready_en;
-  assign ack_ready     = ack_in_ready && ready_en;
-  assign rtx_cfg_ready = cfg_in_ready && ready_en;
-  assign iss_push      = iss_valid && iss_ready;
-  assign ack_push      = ack_valid && ack_ready;
-  assign cfg_push      = rtx_cfg_valid && rtx_cfg_ready;
-  assign rd_err_ready  = ready_en;
-
-  lyr_fifo #(
-      .T    (issue_rec_t),
-      .DEPTH(ISS_DEPTH)
-  ) u_iss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (iss_push),
-      .in_data  (iss),
-      .in_ready (iss_in_ready),
-      .out_valid(iss_head_valid),
-      .out_data (iss_head),
-      .out_ready(iss_pop),
-      .count    (iss_count_unused)
-  );
-
-  lyr_fifo #(
-      .T    (ack_rec_t),
-      .DEPTH(ACK_DEPTH)
-  ) u_ack_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ack_push),
-      .in_data  (ack),
-      .in_ready (ack_in_ready),
-      .out_valid(ack_head_valid),
-      .out_data (ack_head),
-      .out_ready(ack_pop),
-      .count    (ack_count_unused)
-  );
-
-  lyr_fifo #(
-      .T    (rtx_cfg_t),
-      .DEPTH(CFG_DEPTH)
-  ) u_cfg_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cfg_push),
-      .in_data  (rtx_cfg),
-      .in_ready (cfg_in_ready),
-      .out_valid(cfg_head_valid),
-      .out_data (cfg_head),
-      .out_ready(cfg_pop),
-      .count    (cfg_count_unused)
-  );
 
   // ===========================================================================
   // Memories
@@ -278,197 +238,285 @@ module lyr_rtx
   // Record engine state
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_WRITE,
-    ST_CHECK,
-    ST_DECIDE,
-    ST_WALK,
-    ST_FINISH,
-    ST_HEAD,
-    ST_CTX,
-    ST_REWIND,
-    ST_APPLY,
-    ST_RELEASE
-  } state_e;
 
-  typedef enum logic [2:0] {
-    JOB_APPEND,
-    JOB_EXTEND,
-    JOB_CONFIG,
-    JOB_ACK,
-    JOB_NAK
-  } job_e;
+  state_e                  state;
+  job_e                    job;
+  rec_kind_e               rec_kind;
+  logic       [ QPN_W-1:0] row_key;
+  qp_row_t                 row_update;
+  qp_row_t                 row_finish;
+  qp_row_t                 row_trunc;
+  qp_row_t                 row_fired;
+  logic                    list_was_empty;
+  logic                    replay_on;
+  logic                    clamp;
+  logic                    clamped;
+  logic                    window_hit;
+  logic       [ PSN_W-1:0] walk_psn_plus;
+  logic                    nak_window;
+  logic                    rsp_beyond;
+  logic                    ack_void;
+  logic                    walk_implied;
+  logic                    ack_implied;
+  logic                    implied_set;
+  logic                    implied_ack;
+  logic                    replay_after;
+  logic       [ PSN_W-1:0] horizon_new;
+  logic       [ PSN_W-1:0] horizon_q;
+  logic       [ PSN_W-1:0] rel_live;
+  logic       [ PSN_W-1:0] rel_horizon;
 
-  typedef enum logic [1:0] {
-    HOLD_NONE,
-    HOLD_WAIT,
-    HOLD_HELD
-  } hold_state_e;
-
-  state_e                state;
-  job_e                  job;
-  logic    [  QPN_W-1:0] row_key;
-  qp_row_t               row_update;
-  qp_row_t               row_finish;
-  logic                  list_was_empty;
-  logic                  walk_drop;
-  logic                  window_hit;
-  logic    [ NUM_QP-1:0] known;
-  logic                  known_q;
-  qp_row_t               row_q;
-  logic    [  PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
-  logic    [  PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
+  logic                    walk_drop;
+  logic       [NUM_QP-1:0] known;
+  logic                    known_q;
+  qp_row_t                 row_q;
+  logic       [ PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
+  logic       [ PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
+  logic       [ PSN_W-1:0] rec_psn;
+  logic       [       7:0] rec_syndrome;
+  logic       [WIDX_W-1:0] rec_idx;
+  flush_rec_t              flush_q;
 
   // free list, threaded through the link RAM
-  logic    [  PTR_W-1:0] free_head;
-  logic    [  CNT_W-1:0] free_len;
-  logic    [  CNT_W-1:0] fresh;  // entries never handed out yet
-  logic    [  PTR_W-1:0] alloc_next;
-  logic    [  PTR_W-1:0] alloc_ptr;
-  logic                  alloc_popped;
-  logic                  entry_avail;
+  logic       [ PTR_W-1:0] free_head;
+  logic       [ CNT_W-1:0] free_len;
+  logic       [ CNT_W-1:0] fresh;  // entries never handed out yet
+  logic       [ PTR_W-1:0] alloc_next;
+  logic       [ PTR_W-1:0] alloc_ptr;
+  logic                    alloc_popped;
+  logic                    entry_avail;
 
   // acknowledgement window, relative to the oldest unacknowledged PSN
-  logic    [  PSN_W-1:0] rel_psn;
-  logic    [  PSN_W-1:0] rel_psn_plus;
-  logic    [  PSN_W-1:0] rel_span;
-  logic    [  PSN_W-1:0] una_minus_one;
-
-  // events, counted until the recovery step gives them actions
-  logic    [EVENT_W-1:0] cnt_drop;
-  logic    [EVENT_W-1:0] cnt_nak;
-  logic    [EVENT_W-1:0] cnt_implied;
-  logic    [EVENT_W-1:0] cnt_rd_err;
-  logic    [EVENT_W-1:0] cnt_hold_ack;
-
-  // After the retirement walk the list head holds the rewind PSN, which is the
-  // oldest unacknowledged one. The head stays if the rewind lands inside its
-  // message, and everything behind it goes back to the free list at once.
-  typedef struct packed {
-    logic              keep;
-    logic              reopen;       // a kept Read takes its further requests again
-    logic              chain_any;
-    logic [PTR_W-1:0]  chain_start;
-    logic [CNT_W-1:0]  chain_count;
-    logic [CRED_W-1:0] discard;
-    logic [LEN_W-1:0]  msg_ofs;
-  } rewind_t;
-
-  entry_t                  head_entry;
-  logic        [PTR_W-1:0] head_next;
-  logic                    head_load;
-  logic        [PSN_W-1:0] head_ofs;
-  logic        [PSN_W-1:0] head_last_plus;
-  logic                    head_ofs_ok;
-  logic                    ctx_sent;
-  qpc_t                    rsp_word;
-  qpc_t                    ctx_word;
-  qpc_t                    ctx_rewound;
-  rewind_t                 rewind;
-  rewind_t                 rewind_next;
-  qp_row_t                 row_rewound;
-  logic                    apply_qpc_done;
-  logic                    apply_flush_done;
-  logic                    apply_done;
-  logic                    ctx_rsp;
+  logic       [ PSN_W-1:0] rel_psn;
+  logic       [ PSN_W-1:0] rel_psn_plus;
+  logic       [ PSN_W-1:0] rel_span;
+  logic       [ PSN_W-1:0] una_minus_one;
+  logic                    gate_issue;
+  logic                    gate_walk;
+  logic                    gate_after_issue;
+  logic                    gate_after_walk;
 
   logic                    state_drop;
-  logic                    nak_drop;
+  logic                    rec_is_nak;
+  logic                    rec_drop;
   logic                    nak_skip;
   logic                    walk_skip;
-  logic                    decide_nak;
+  logic                    decide_ack;
+  logic                    decide_rec;
+  logic                    fire_live;
+  logic                    move_error;
+  logic                    move_reset;
+  cause_t                  cause_new;
+  logic       [ PSN_W-1:0] err_psn;
 
   // ===========================================================================
-  // Record selection
+  // Input queues, record choice and hold
   // ===========================================================================
 
-  // Configuration goes first, so a QP is set up before its first issue record.
-  // Issue records come next, so every issue record already queued is applied
-  // before the next acknowledgement. The one exception is an append with no
-  // free entry, which lets acknowledgements free some.
-
-  logic                    is_nak;
-  logic                    is_seq_nak;
-  logic                    seq_wait;
-  hold_state_e             hold_state;
-  logic        [QPN_W-1:0] hold_qpn;
-  logic                    hold_start;
-  logic                    hold_acked;
+  logic                    queued;
+  logic       [       1:0] block_count;
+  logic                    ready_en;
+  logic                    cfg_head_valid;
+  rtx_cfg_t                cfg_head;
+  logic                    cfg_pop;
+  logic                    iss_head_valid;
+  issue_rec_t              iss_head;
+  logic                    iss_pop_late;
+  logic                    ack_head_valid;
+  ack_rec_t                ack_head;
+  logic                    ack_pop;
+  rd_err_t                 err_head;
+  logic                    err_pop;
+  tmr_fire_t               fire_head;
+  logic                    fire_pop;
+  logic                    tmr_fire_valid;
+  tmr_fire_t               tmr_fire;
+  logic                    tmr_fire_ready;
   logic                    pick;
-  logic                    iss_blocked;
-  logic                    take_iss;
+  logic                    room;
+  logic                    cmpl_room;
+  logic                    take_cfg;
   logic                    take_append;
   logic                    take_extend;
   logic                    take_other;
-  logic                    take_cfg;
+  logic                    take_live;
+
+  logic                    take_rec;
+  logic                    take_fire;
+  logic                    take_flush;
   logic                    take_ack;
-  logic                    take_nak;
-  logic                    take_seq;
+  logic                    take_junk;
+  logic       [ QPN_W-1:0] pick_qpn;
   job_e                    pick_job;
-  logic        [QPN_W-1:0] pick_qpn;
+  logic                    rec_cfg;
+  logic                    rec_err;
+  logic                    rec_fire;
+  logic                    rec_nak;
+  logic                    hold_busy;
+  logic                    hold_held;
+  logic       [ QPN_W-1:0] hold_qpn;
 
-  assign is_nak      = !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
+  assign pick        = state == ST_IDLE && ready_en;
   assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
-  assign iss_blocked = iss_head.kind == ISS_MESSAGE && !entry_avail;
-
-  // A sequence error NAK stays at the head of the queue until its QP is held,
-  // and the records behind it wait with it. Issue records keep flowing, which
-  // is what brings the hold acknowledgement.
-  assign is_seq_nak  = is_nak && ack_head.syndrome == SYN_NAK_SEQ;
-  assign seq_wait    = is_seq_nak && hold_state != HOLD_HELD;
-  assign pick        = state == ST_IDLE;
-  assign take_cfg    = pick && cfg_head_valid;
-  assign take_iss    = pick && !take_cfg && iss_head_valid && !iss_blocked;
-  assign take_append = take_iss && iss_head.kind == ISS_MESSAGE;
-  assign take_extend = take_iss && iss_head.kind == ISS_READ;
-  assign take_other  = take_iss && !take_append && !take_extend;
-  assign take_ack    = pick && !take_cfg && !take_iss && ack_head_valid && !is_nak;
-  assign take_nak    = pick && !take_cfg && !take_iss && ack_head_valid && is_nak && !is_seq_nak;
-  assign take_seq    = pick && !take_cfg && !take_iss && ack_head_valid && is_seq_nak && !seq_wait;
 
   always_comb begin
     pick_job = JOB_ACK;
     if (take_cfg) pick_job = JOB_CONFIG;
     else if (take_append) pick_job = JOB_APPEND;
     else if (take_extend) pick_job = JOB_EXTEND;
-    else if (take_seq) pick_job = JOB_NAK;
+    else if (take_rec) pick_job = JOB_REC;
+    else if (take_fire) pick_job = JOB_FIRE;
+    else if (take_flush) pick_job = JOB_FLUSH;
+    else if (take_live) pick_job = JOB_LIVE;
   end
+
+  lyr_rtx_select #(
+      .rtx_cfg_t  (rtx_cfg_t),
+      .issue_rec_t(issue_rec_t),
+      .ack_rec_t  (ack_rec_t),
+      .rd_err_t   (rd_err_t),
+      .tmr_fire_t (tmr_fire_t),
+      .hold_req_t (hold_req_t),
+      .ISS_DEPTH  (ISS_DEPTH),
+      .ACK_DEPTH  (ACK_DEPTH),
+      .CFG_DEPTH  (CFG_DEPTH)
+  ) u_select (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready_en       (ready_en),
+      .queued         (queued),
+      .rtx_cfg_valid  (rtx_cfg_valid),
+      .rtx_cfg        (rtx_cfg),
+      .rtx_cfg_ready  (rtx_cfg_ready),
+      .iss_valid      (iss_valid),
+      .iss            (iss),
+      .iss_ready      (iss_ready),
+      .ack_valid      (ack_valid),
+      .ack            (ack),
+      .ack_ready      (ack_ready),
+      .rd_err_valid   (rd_err_valid),
+      .rd_err         (rd_err),
+      .rd_err_ready   (rd_err_ready),
+      .fire_valid     (tmr_fire_valid),
+      .fire           (tmr_fire),
+      .fire_ready     (tmr_fire_ready),
+      .cfg_head_valid (cfg_head_valid),
+      .cfg_head       (cfg_head),
+      .cfg_pop        (cfg_pop),
+      .iss_head_valid (iss_head_valid),
+      .iss_head       (iss_head),
+      .iss_pop_late   (iss_pop_late),
+      .ack_head_valid (ack_head_valid),
+      .ack_head       (ack_head),
+      .ack_pop        (ack_pop),
+      .err_head       (err_head),
+      .err_pop        (err_pop),
+      .fire_head      (fire_head),
+      .fire_pop       (fire_pop),
+      .pick           (pick),
+      .entry_avail    (entry_avail),
+      .room           (room),
+      .cmpl_room      (cmpl_room),
+      .flush_rec_valid(flush_rec_valid),
+      .flush_rec_qpn  (flush_rec.qpn),
+      .take_cfg       (take_cfg),
+      .take_append    (take_append),
+      .take_extend    (take_extend),
+      .take_live      (take_live),
+      .take_other     (take_other),
+      .take_rec       (take_rec),
+      .take_fire      (take_fire),
+      .take_flush     (take_flush),
+      .take_ack       (take_ack),
+      .take_junk      (take_junk),
+      .pick_qpn       (pick_qpn),
+      .implied_set    (implied_set),
+      .ack_implied    (ack_implied),
+      .rec_cfg        (rec_cfg),
+      .rec_err        (rec_err),
+      .rec_fire       (rec_fire),
+      .rec_nak        (rec_nak),
+      .release_hold   (state == ST_RELEASE),
+      .hold_valid     (hold_valid),
+      .hold           (hold),
+      .hold_busy      (hold_busy),
+      .hold_held      (hold_held),
+      .hold_qpn       (hold_qpn)
+  );
+
+  assign flush_rec_ready = take_flush;
 
   // ===========================================================================
-  // Hold of the QP under recovery
+  // Rewind, error and reset moves of the held QP
   // ===========================================================================
 
-  assign hold_start = hold_state == HOLD_NONE && ack_head_valid && is_seq_nak;
-  assign hold_acked = hold_state == HOLD_WAIT && take_other && iss_head.kind == ISS_HOLD_ACK
-      && iss_head.qpn == hold_qpn;
+  logic                 ctx_rsp;
+  logic                 search_done;
+  logic                 apply_done;
+  logic                 search_read;
+  logic    [ PTR_W-1:0] search_addr;
+  logic    [ PSN_W-1:0] cause_psn;
+  qp_row_t              row_rewound;
+  entry_t               head_entry;
+  logic                 trunc_keep;
+  logic                 trunc_reopen;
+  logic                 chain_any;
+  logic    [ PTR_W-1:0] chain_start;
+  logic    [ CNT_W-1:0] chain_count;
+  logic    [CRED_W-1:0] discard;
+  logic    [ PSN_W-1:0] live_psn;
+  logic    [WIDX_W-1:0] oldest_idx;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_state <= HOLD_NONE;
-      hold_qpn   <= '0;
-      hold_valid <= 1'b0;
-      hold       <= '0;
-    end else begin
-      hold_valid <= hold_start || state == ST_RELEASE;
-      hold.qpn   <= hold_start ? ack_head.qpn : hold_qpn;
-      hold.set   <= hold_start;
-      if (hold_start) begin
-        hold_state <= HOLD_WAIT;
-        hold_qpn   <= ack_head.qpn;
-      end else if (hold_acked) begin
-        hold_state <= HOLD_HELD;
-      end else if (state == ST_RELEASE) begin
-        hold_state <= HOLD_NONE;
-      end
-    end
-  end
+  lyr_rtx_recover #(
+      .CFG        (CFG),
+      .row_t      (qp_row_t),
+      .entry_t    (entry_t),
+      .qpc_req_t  (qpc_req_t),
+      .qpc_rsp_t  (qpc_rsp_t),
+      .wqe_flush_t(wqe_flush_t)
+  ) u_recover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step_head    (state == ST_HEAD),
+      .step_search  (state == ST_SEARCH),
+      .step_ctx     (state == ST_CTX),
+      .step_trunc   (state == ST_TRUNC),
+      .step_apply   (state == ST_APPLY),
+      .move_error   (move_error),
+      .move_reset   (move_reset),
+      .replay_write (replay_after),
+      .horizon_write(horizon_q),
+      .row_key      (row_key),
+      .row_q        (row_q),
+      .ctx_rsp      (ctx_rsp),
+      .search_done  (search_done),
+      .apply_done   (apply_done),
+      .pool_rdata   (pool_rdata),
+      .link_rdata   (link_rdata),
+      .cause_idx    (rec_idx),
+      .search_read  (search_read),
+      .search_addr  (search_addr),
+      .cause_psn    (cause_psn),
+      .row_rewound  (row_rewound),
+      .head_entry   (head_entry),
+      .keep         (trunc_keep),
+      .chain_any    (chain_any),
+      .chain_start  (chain_start),
+      .chain_count  (chain_count),
+      .discard      (discard),
+      .live_psn     (live_psn),
+      .oldest_idx   (oldest_idx),
+      .qpc_req_valid(qpc_req_valid),
+      .qpc_req      (qpc_req),
+      .qpc_req_ready(qpc_req_ready),
+      .qpc_rsp_valid(qpc_rsp_valid),
+      .qpc_rsp      (qpc_rsp),
+      .flush_valid  (flush_valid),
+      .flush        (flush),
+      .flush_ready  (flush_ready)
+  );
 
-  always_comb begin
-    pick_qpn = ack_head.qpn;
-    if (take_cfg) pick_qpn = cfg_head.qpn;
-    else if (take_iss) pick_qpn = iss_head.qpn;
-  end
+  assign trunc_reopen = trunc_keep && head_entry.head.op == 2'(WQE_READ);
 
   // ===========================================================================
   // Walk of the acknowledged entries
@@ -479,6 +527,8 @@ module lyr_rtx
   logic                         walk_busy;
   logic                         walk_read;
   logic        [     PTR_W-1:0] walk_addr;
+  logic                         retire_done;
+  logic                         read_freed;
   logic                         retire;
   entry_head_t                  retire_entry;
   logic                         stop;
@@ -516,7 +566,7 @@ module lyr_rtx
       .list_tail    (row_q.tail),
       .una          (row_q.una),
       .una_minus_one(una_minus_one),
-      .psn_plus     (psn_plus),
+      .psn_plus     (walk_psn_plus),
       .rel_psn      (rel_psn),
       .rel_psn_plus (rel_psn_plus),
       .read         (walk_read),
@@ -525,6 +575,7 @@ module lyr_rtx
       .link_rdata   (link_rdata),
       .cmpl_count   (cmpl_count),
       .retire       (retire),
+      .retire_done  (retire_done),
       .retire_entry (retire_entry),
       .stop         (stop),
       .implied      (implied),
@@ -533,6 +584,7 @@ module lyr_rtx
       .una_new      (una_abs),
       .retired_any  (retired_any),
       .retired_cnt  (retired_cnt),
+      .read_freed   (read_freed),
       .chain_last   (chain_last),
       .new_head     (new_head),
       .new_empty    (new_empty)
@@ -541,6 +593,10 @@ module lyr_rtx
   // ===========================================================================
   // Memory ports
   // ===========================================================================
+
+  logic fire_write;
+  logic flush_hit;
+  logic flush_match;
 
   always_comb begin
     row_ce     = 1'b0;
@@ -559,7 +615,14 @@ module lyr_rtx
     link_wdata = free_head;
 
     // read the row, take an entry and write it
-    if (take_append || take_extend || take_cfg || take_ack || take_seq) row_ce = 1'b1;
+    if (take_append || take_extend || take_live || take_cfg || take_ack || take_rec || take_fire
+        || take_flush) begin
+      row_ce = 1'b1;
+    end
+    if (take_append || take_extend) begin
+      link_ce   = free_len != '0;
+      link_addr = free_head;
+    end
     if (take_append) begin
       pool_ce                   = 1'b1;
       pool_we                   = 1'b1;
@@ -570,8 +633,6 @@ module lyr_rtx
       pool_wdata.head.first_psn = iss_head.first_psn;
       pool_wdata.last_psn       = iss_head.last_psn;
       pool_wdata.done           = iss_head.done;
-      link_ce                   = free_len != '0;
-      link_addr                 = free_head;
     end
 
     // write the updated row
@@ -580,7 +641,7 @@ module lyr_rtx
       row_we    = 1'b1;
       row_addr  = row_key;
       row_wdata = row_update;
-      if (job == JOB_APPEND && !list_was_empty) begin
+      if ((job == JOB_APPEND || job == JOB_EXTEND) && !list_was_empty) begin
         link_ce    = 1'b1;
         link_we    = 1'b1;
         link_addr  = row_rdata.tail;
@@ -589,11 +650,28 @@ module lyr_rtx
       if (job == JOB_EXTEND) begin
         pool_ce             = 1'b1;
         pool_we             = 1'b1;
-        pool_addr           = row_rdata.tail;
+        pool_addr           = alloc_ptr;
         pool_wdata.head     = row_rdata.tail_entry;
         pool_wdata.last_psn = iss_head.last_psn;
         pool_wdata.done     = iss_head.done;
       end
+    end
+
+    // end of an RNR wait
+    if (fire_write) begin
+      row_ce    = 1'b1;
+      row_we    = 1'b1;
+      row_addr  = row_key;
+      row_wdata = row_fired;
+    end
+
+    // a flush record consumes the error cause
+    if (state == ST_FLUSH && flush_hit && flush_match) begin
+      row_ce                          = 1'b1;
+      row_we                          = 1'b1;
+      row_addr                        = row_key;
+      row_wdata                       = row_rdata;
+      row_wdata.mode.fail.cause.valid = 1'b0;
     end
 
     // follow the list
@@ -601,8 +679,14 @@ module lyr_rtx
       pool_ce = 1'b1;
       link_ce = 1'b1;
     end
+    if (search_read) begin
+      pool_ce   = 1'b1;
+      pool_addr = search_addr;
+      link_ce   = 1'b1;
+      link_addr = search_addr;
+    end
 
-    // head entry of a rewind
+    // head entry of a recovery
     if (state == ST_HEAD) begin
       pool_ce   = 1'b1;
       pool_addr = row_q.head;
@@ -610,19 +694,19 @@ module lyr_rtx
       link_addr = row_q.head;
     end
 
-    // truncate the list after the rewind point
-    if (state == ST_REWIND) begin
+    // truncate the list after the rewind point, or give all of it back
+    if (state == ST_TRUNC) begin
       row_ce    = 1'b1;
       row_we    = 1'b1;
       row_addr  = row_key;
-      row_wdata = row_rewound;
-      if (rewind.chain_any) begin
+      row_wdata = row_trunc;
+      if (chain_any) begin
         link_ce    = 1'b1;
         link_we    = 1'b1;
         link_addr  = row_q.tail;
         link_wdata = free_head;
       end
-      if (rewind.reopen) begin
+      if (trunc_reopen) begin
         pool_ce             = 1'b1;
         pool_we             = 1'b1;
         pool_addr           = row_q.head;
@@ -651,180 +735,114 @@ module lyr_rtx
   // Row updates
   // ===========================================================================
 
-  assign alloc_next     = (free_len != '0) ? free_head : PTR_W'(fresh);
-  assign list_was_empty = !known_q || row_rdata.empty;
+  assign alloc_next = (free_len != '0) ? free_head : PTR_W'(fresh);
 
-  always_comb begin
-    row_update = row_rdata;
-    unique case (job)
-      JOB_APPEND: begin
-        if (list_was_empty) begin
-          row_update.head = alloc_ptr;
-          if (!known_q) row_update.una = iss_head.first_psn;
-        end
-        row_update.tail                 = alloc_ptr;
-        row_update.empty                = 1'b0;
-        row_update.count                = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
-        row_update.nxt                  = psn_plus;
-        row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
-        row_update.tail_entry.slots     = iss_head.slots;
-        row_update.tail_entry.op        = iss_head.wqe_op;
-        row_update.tail_entry.first_psn = iss_head.first_psn;
-      end
-      JOB_EXTEND: row_update.nxt = psn_plus;
-      JOB_CONFIG: begin
-        if (list_was_empty) begin
-          row_update       = '0;
-          row_update.empty = 1'b1;
-          row_update.una   = cfg_head.psn;
-          row_update.nxt   = cfg_head.psn;
-        end
-        row_update.state     = cfg_head.state;
-        row_update.cqn       = cfg_head.cqn;
-        row_update.pmtu      = cfg_head.pmtu;
-        row_update.timeout   = cfg_head.timeout;
-        row_update.retry_cnt = cfg_head.retry_cnt;
-        row_update.rnr_retry = cfg_head.rnr_retry;
-      end
-      default:    ;
-    endcase
-  end
+  lyr_rtx_rows #(
+      .CFG        (CFG),
+      .row_t      (qp_row_t),
+      .cause_t    (cause_t),
+      .issue_rec_t(issue_rec_t),
+      .rtx_cfg_t  (rtx_cfg_t)
+  ) u_rows (
+      .job           (job),
+      .rec_kind      (rec_kind),
+      .known_q       (known_q),
+      .row_rdata     (row_rdata),
+      .row_q         (row_q),
+      .iss_head      (iss_head),
+      .cfg_head      (cfg_head),
+      .alloc_ptr     (alloc_ptr),
+      .psn_plus      (psn_plus),
+      .una_abs       (una_abs),
+      .retired_any   (retired_any),
+      .new_head      (new_head),
+      .new_empty     (new_empty),
+      .retired_cnt   (retired_cnt),
+      .read_freed    (read_freed),
+      .rel_una       (rel_una),
+      .walk_implied  (walk_implied),
+      .is_rsp        (ack_head.is_rd_rsp),
+      .replay_on     (replay_on),
+      .rel_horizon   (rel_horizon),
+      .row_rewound   (row_rewound),
+      .live_psn      (live_psn),
+      .oldest_idx    (oldest_idx),
+      .cause_psn     (cause_psn),
+      .rec_idx       (rec_idx),
+      .rec_syndrome  (rec_syndrome),
+      .rec_psn       (rec_psn),
+      .rec_is_nak    (rec_is_nak),
+      .list_was_empty(list_was_empty),
+      .row_update    (row_update),
+      .row_finish    (row_finish),
+      .row_trunc     (row_trunc),
+      .row_fired     (row_fired),
+      .move_error    (move_error),
+      .move_reset    (move_reset),
+      .cause_new     (cause_new),
+      .err_psn       (err_psn),
+      .horizon_new   (horizon_new),
+      .replay_after  (replay_after),
+      .gate_issue    (gate_issue),
+      .gate_walk     (gate_walk)
+  );
 
-  always_comb begin
-    row_finish     = row_q;
-    row_finish.una = una_abs;
-    if (retired_any) begin
-      row_finish.head  = new_head;
-      row_finish.empty = new_empty;
-      row_finish.count = row_q.count - retired_cnt;
-    end
-  end
-
-  // ===========================================================================
-  // Rewind
-  // ===========================================================================
-
-  assign ctx_rsp = state == ST_CTX && ctx_sent && qpc_rsp_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_load   <= 1'b0;
-      head_ofs_ok <= 1'b0;
-      ctx_sent    <= 1'b0;
-    end else begin
-      head_load   <= state == ST_HEAD;
-      head_ofs_ok <= head_load;
-      if (state != ST_CTX) ctx_sent <= 1'b0;
-      else if (qpc_req_valid && qpc_req_ready) ctx_sent <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_entry <= pool_rdata;
-      head_next  <= link_rdata;
-    end
-    if (head_ofs_ok) begin
-      head_ofs       <= row_q.una - head_entry.head.first_psn;
-      head_last_plus <= head_entry.last_psn + 1'b1;
-    end
-    if (ctx_rsp) begin
-      ctx_word <= rsp_word;
-      rewind   <= rewind_next;
-    end
-  end
-
-  assign rsp_word = qpc_rsp.rdata;
-
-  always_comb begin
-    rewind_next             = '0;
-    rewind_next.keep        = head_ofs != '0;
-    rewind_next.reopen      = rewind_next.keep && head_entry.head.op == 2'(WQE_READ);
-    rewind_next.chain_any   = !rewind_next.keep || row_q.head != row_q.tail;
-    rewind_next.chain_start = rewind_next.keep ? head_next : row_q.head;
-    rewind_next.chain_count = rewind_next.keep ? row_q.count - 1'b1 : row_q.count;
-    rewind_next.discard     = CRED_W'(rsp_word.send.psn - row_q.una);
-    rewind_next.msg_ofs     = LEN_W'(head_ofs) << mtu_shift(row_q.pmtu);
-  end
-
-  always_comb begin
-    row_rewound       = row_q;
-    row_rewound.nxt   = row_q.una;
-    row_rewound.empty = 1'b1;
-    row_rewound.count = '0;
-    if (rewind.keep) begin
-      row_rewound.tail       = row_q.head;
-      row_rewound.tail_entry = head_entry.head;
-      row_rewound.empty      = 1'b0;
-      row_rewound.count      = CNT_W'(1);
-      if (!rewind.reopen) row_rewound.nxt = head_last_plus;
-    end
-  end
-
-  always_comb begin
-    ctx_rewound              = ctx_word;
-    ctx_rewound.send.psn     = row_q.una;
-    ctx_rewound.send.wqe_idx = head_entry.head.wqe_idx;
-    ctx_rewound.send.msg_ofs = rewind.msg_ofs;
-    ctx_rewound.send.sge_idx = '0;
-    ctx_rewound.send.sge_ofs = rewind.msg_ofs;
-  end
-
-  // QP context write and prefetch flush, in either order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_qpc_done   <= 1'b0;
-      apply_flush_done <= 1'b0;
-    end else if (state != ST_APPLY) begin
-      apply_qpc_done   <= 1'b0;
-      apply_flush_done <= 1'b0;
-    end else begin
-      if (qpc_req_valid && qpc_req_ready) apply_qpc_done <= 1'b1;
-      if (flush_valid && flush_ready) apply_flush_done <= 1'b1;
-    end
-  end
-
-  assign apply_done = (apply_qpc_done || (qpc_req_valid && qpc_req_ready))
-      && (apply_flush_done || (flush_valid && flush_ready));
-
-  always_comb begin
-    qpc_req_valid = 1'b0;
-    qpc_req       = '0;
-    qpc_req.qpn   = row_key;
-    if (state == ST_CTX && !ctx_sent) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_READ;
-    end
-    if (state == ST_APPLY && !apply_qpc_done) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_WRITE;
-      qpc_req.wdata = ctx_rewound;
-    end
-  end
-
-  assign flush_valid = state == ST_APPLY && !apply_flush_done;
-  assign flush.qpn = row_key;
-  assign flush.idx = head_entry.head.wqe_idx;
-  assign flush.mode = FLUSH_REWIND;
+  assign gate_after_issue = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)
+      && gate_issue;
+  assign gate_after_walk = state == ST_FINISH && gate_walk;
 
   // ===========================================================================
   // Engine sequencing
   // ===========================================================================
 
   assign state_drop = !known_q || row_q.state != QPS_RTS;
-  assign walk_drop = state_drop || row_q.empty || !window_hit;
-  assign window_hit = rel_psn < rel_span;
 
-  // a NAK at p acknowledges the PSNs before p, so its walk runs to p - 1
-  assign decide_nak = state == ST_DECIDE && job == JOB_NAK;
-  assign nak_drop = state_drop || row_q.empty || rel_psn_plus >= rel_span;
+  // During a replay the window reaches at least to the horizon, and nothing at
+  // or past the live PSN is acknowledged. A Read response there is dropped, and
+  // an ACK or NAK is cut back to it in the bound step.
+  assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
+  assign walk_drop = state_drop || !window_hit || rsp_beyond;
+  assign ack_void = !walk_drop && (row_q.empty || rel_psn_plus == '0);
+  assign decide_ack = state == ST_DECIDE && job == JOB_ACK;
+  assign decide_rec = state == ST_DECIDE && job == JOB_REC;
+  assign fire_live = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
+  assign fire_write = state == ST_DECIDE && job == JOB_FIRE && fire_live;
+
+  // A NAK at p acknowledges the PSNs before p, so its walk runs to p - 1. A
+  // sequence NAK at the PSN of the last sequence NAK rewind, with nothing
+  // acknowledged since, is a copy.
+  assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
   assign nak_skip = rel_psn_plus == '0;
-  assign walk_skip = (job == JOB_NAK) ? nak_drop || nak_skip : walk_drop;
 
-  assign iss_pop = take_other || (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND));
-  assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG;
-  assign ack_pop    = take_nak || state == ST_RELEASE
-      || (job == JOB_ACK && (state == ST_DECIDE && walk_drop || state == ST_FINISH));
+  always_comb begin
+    unique case (rec_kind)
+      REC_SEQ: begin
+        rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait
+            || row_q.retry.nak_valid && row_q.retry.nak_psn == rec_psn;
+      end
+      REC_RNR, REC_FATAL:
+      rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait;
+      REC_IMPLIED:
+      rec_drop = state_drop || row_q.empty || row_q.mode.run.ignore || row_q.retry.rnr_wait;
+      REC_RD_ERR: rec_drop = state_drop;
+      REC_TIMEOUT: rec_drop = state_drop || row_q.empty || row_q.retry.rnr_wait;
+      REC_TO_ERROR: rec_drop = !known_q || row_q.state == QPS_ERROR;
+      default: rec_drop = !known_q;
+    endcase
+  end
+  assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
+      : job != JOB_ACK || walk_drop || ack_void;
+  assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
+  assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
+  assign ack_pop = take_junk || state == ST_RELEASE && rec_nak
+      || job == JOB_ACK && (state == ST_DECIDE && walk_skip || state == ST_FINISH && !implied_set);
+
+  // An ACK or Read response that passes a missing Read response is an implied
+  // sequence error. It stays queued, to act again once its QP is held.
+  assign implied_set = state == ST_FINISH && job == JOB_ACK && walk_implied
+      && !row_finish.mode.run.ignore;
+  assign err_pop = state == ST_RELEASE && rec_err;
+  assign fire_pop = state == ST_DECIDE && job == JOB_FIRE || state == ST_RELEASE && rec_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -834,23 +852,32 @@ module lyr_rtx
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (take_ack || take_seq) state <= ST_CHECK;
-          else if (take_append || take_extend || take_cfg) state <= ST_WRITE;
+          if (take_ack || take_rec || take_fire) state <= ST_CHECK;
+          else if (take_append || take_extend || take_cfg || take_live) state <= ST_WRITE;
+          else if (take_flush) state <= ST_FLUSH;
         end
         ST_WRITE:   state <= ST_IDLE;
-        ST_CHECK:   state <= ST_DECIDE;
+        ST_FLUSH:   state <= ST_IDLE;
+        ST_CHECK:   state <= ST_BOUND;
+        ST_BOUND:   state <= ST_DECIDE;
         ST_DECIDE: begin
-          if (decide_nak && nak_drop) state <= ST_RELEASE;
-          else if (decide_nak && nak_skip) state <= ST_HEAD;
-          else if (job == JOB_ACK && walk_drop) state <= ST_IDLE;
+          if (job == JOB_FIRE) state <= ST_IDLE;
+          else if (job == JOB_ACK && walk_skip) state <= ST_IDLE;
+          else if (job == JOB_REC && rec_drop) state <= ST_RELEASE;
+          else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
           else if (first_read) state <= ST_WALK;
         end
         ST_WALK:    if (stop) state <= ST_FINISH;
-        ST_FINISH:  state <= (job == JOB_NAK) ? ST_HEAD : ST_IDLE;
-        ST_HEAD:    state <= ST_CTX;
-        ST_CTX:     if (ctx_rsp) state <= ST_REWIND;
-        ST_REWIND:  state <= ST_APPLY;
-        ST_APPLY:   if (apply_done) state <= ST_RELEASE;
+        ST_FINISH: begin
+          if (job != JOB_REC) state <= ST_IDLE;
+          else if (rec_is_nak && walk_implied && row_finish.mode.run.ignore) state <= ST_RELEASE;
+          else state <= ST_HEAD;
+        end
+        ST_HEAD:    state <= (rec_kind == REC_RD_ERR) ? ST_SEARCH : ST_CTX;
+        ST_SEARCH:  if (search_done) state <= ST_CTX;
+        ST_CTX:     if (ctx_rsp) state <= ST_TRUNC;
+        ST_TRUNC:   state <= ST_APPLY;
+        ST_APPLY:   if (apply_done && block_count == '0) state <= ST_RELEASE;
         ST_RELEASE: state <= ST_IDLE;
         default:    state <= ST_IDLE;
       endcase
@@ -861,7 +888,7 @@ module lyr_rtx
     end
   end
 
-  // record fields computed at selection
+  // record fields taken at selection
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_q      <= 1'b0;
@@ -869,24 +896,50 @@ module lyr_rtx
       walk_psn     <= '0;
       alloc_ptr    <= '0;
       alloc_popped <= 1'b0;
-    end else if (pick) begin
-      known_q <= known[pick_qpn];
-      psn_plus <= take_seq ? ack_head.psn : (take_iss ? iss_head.last_psn : ack_head.psn) + 1'b1;
-      walk_psn <= take_seq ? ack_head.psn - 1'b1 : ack_head.psn;
-      alloc_ptr <= alloc_next;
-      alloc_popped <= take_append && free_len != '0;
+      rec_kind     <= REC_SEQ;
+      rec_psn      <= '0;
+      rec_syndrome <= '0;
+      rec_idx      <= '0;
+      implied_ack  <= 1'b0;
+      flush_q      <= '0;
+    end else begin
+      if (state == ST_FINISH && job == JOB_REC && rec_is_nak && walk_implied) begin
+        rec_kind <= REC_IMPLIED;
+      end
+      if (pick) begin
+        known_q <= known[pick_qpn];
+        psn_plus <= take_rec ? ack_head.psn
+          : ((take_append || take_extend || take_live) ? iss_head.last_psn : ack_head.psn) + 1'b1;
+        walk_psn <= take_rec ? ack_head.psn - 1'b1 : ack_head.psn;
+        alloc_ptr <= alloc_next;
+        alloc_popped <= (take_append || take_extend) && free_len != '0;
+        if (take_rec) begin
+          rec_psn      <= ack_head.psn;
+          rec_syndrome <= ack_head.syndrome;
+          rec_idx      <= err_head.wqe_idx;
+          implied_ack  <= ack_implied;
+          if (rec_cfg) rec_kind <= (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
+          else if (rec_err) rec_kind <= REC_RD_ERR;
+          else if (rec_fire) rec_kind <= REC_TIMEOUT;
+          else if (ack_implied) rec_kind <= REC_IMPLIED;
+          else if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
+          else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
+          else rec_kind <= REC_FATAL;
+        end
+        if (take_flush) flush_q <= flush_rec;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known <= '0;
-    end else if (state == ST_WRITE && job == JOB_CONFIG) begin
+    end else if (state == ST_WRITE && job == JOB_CONFIG && !cfg_head.modify) begin
       known[row_key] <= 1'b1;
     end
   end
 
-  // row and window, acknowledgements only
+  // row and window of the record under way
   always_ff @(posedge clk) begin
     if (state == ST_FINISH) row_q <= row_finish;
     if (state == ST_CHECK) begin
@@ -894,8 +947,44 @@ module lyr_rtx
       rel_psn       <= walk_psn - row_rdata.una;
       rel_psn_plus  <= psn_plus - row_rdata.una;
       rel_span      <= row_rdata.nxt - row_rdata.una;
+      rel_live      <= row_rdata.mode.run.live - row_rdata.una;
+      rel_horizon   <= row_rdata.mode.run.horizon - row_rdata.una;
       una_minus_one <= row_rdata.una - 1'b1;
     end
+    if (state == ST_BOUND && clamp) begin
+      rel_psn      <= rel_live - 1'b1;
+      rel_psn_plus <= rel_live;
+    end
+  end
+
+  // bound step: window and live PSN, taken before the record acts
+  assign clamp = replay_on && rel_psn_plus > rel_live && !ack_head.is_rd_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_hit <= 1'b0;
+      nak_window <= 1'b0;
+      rsp_beyond <= 1'b0;
+      clamped    <= 1'b0;
+    end else if (state == ST_BOUND) begin
+      window_hit <= rel_psn < rel_span || replay_on && rel_psn < rel_horizon;
+      nak_window <= rel_psn_plus < rel_span || replay_on && rel_psn_plus < rel_horizon;
+      rsp_beyond <= replay_on && rel_psn_plus > rel_live && ack_head.is_rd_rsp;
+      clamped    <= clamp;
+    end
+  end
+
+  assign walk_psn_plus = clamped ? row_q.mode.run.live : psn_plus;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TRUNC) horizon_q <= horizon_new;
+  end
+
+  // implied sequence error seen by the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_implied <= 1'b0;
+    else if (first_read) walk_implied <= 1'b0;
+    else if (implied) walk_implied <= 1'b1;
   end
 
   // free list
@@ -905,7 +994,7 @@ module lyr_rtx
       free_len  <= '0;
       fresh     <= '0;
     end else begin
-      if (take_append) begin
+      if (take_append || take_extend) begin
         if (free_len != '0) free_len <= free_len - 1'b1;
         else fresh <= fresh + 1'b1;
       end
@@ -914,9 +1003,9 @@ module lyr_rtx
         free_head <= row_q.head;
         free_len  <= free_len + retired_cnt;
       end
-      if (state == ST_REWIND && rewind.chain_any) begin
-        free_head <= rewind.chain_start;
-        free_len  <= free_len + rewind.chain_count;
+      if (state == ST_TRUNC && chain_any) begin
+        free_head <= chain_start;
+        free_len  <= free_len + chain_count;
       end
     end
   end
@@ -925,7 +1014,13 @@ module lyr_rtx
   // Completions and credits
   // ===========================================================================
 
-  assign cmpl_push = retire;
+  // A flush record completes its WQE only for a QP in error, with the cause
+  // status for the cause WQE and FLUSHED for every other one.
+  assign flush_hit = known_q && row_rdata.state == QPS_ERROR;
+  assign flush_match = row_rdata.mode.fail.cause.valid
+      && row_rdata.mode.fail.cause.wqe_idx == flush_q.wqe_idx;
+  assign cmpl_push = retire && retire_done || state == ST_FLUSH && flush_hit;
+  assign cmpl_room = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
 
   always_comb begin
     cmpl_in          = '0;
@@ -935,6 +1030,13 @@ module lyr_rtx
     cmpl_in.opcode   = 8'(retire_entry.op);
     cmpl_in.status   = 8'(CST_SUCCESS);
     cmpl_in.syndrome = '0;
+    if (state == ST_FLUSH) begin
+      cmpl_in.cqn      = row_rdata.cqn;
+      cmpl_in.wqe_idx  = flush_q.wqe_idx;
+      cmpl_in.opcode   = 8'(flush_q.wqe_op);
+      cmpl_in.status   = flush_match ? 8'(row_rdata.mode.fail.cause.status) : 8'(CST_FLUSHED);
+      cmpl_in.syndrome = flush_match ? row_rdata.mode.fail.cause.syndrome : '0;
+    end
   end
 
   lyr_fifo #(
@@ -959,79 +1061,99 @@ module lyr_rtx
       credit_ret_valid <= 1'b0;
       credit_ret       <= '0;
     end else begin
-      credit_ret_valid <= state == ST_FINISH && rel_una != '0
-          || state == ST_REWIND && rewind.discard != '0;
-      credit_ret <= (state == ST_REWIND) ? rewind.discard : CRED_W'(rel_una);
+      credit_ret_valid <= state == ST_FINISH && rel_una != '0 || state == ST_TRUNC && discard != '0;
+      credit_ret <= (state == ST_TRUNC) ? discard : CRED_W'(rel_una);
     end
   end
 
   // ===========================================================================
-  // Event counters
+  // Timer commands, scheduler blocking and statistics
   // ===========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_drop     <= '0;
-      cnt_nak      <= '0;
-      cnt_implied  <= '0;
-      cnt_rd_err   <= '0;
-      cnt_hold_ack <= '0;
-    end else begin
-      if (state == ST_DECIDE && job == JOB_ACK && walk_drop || bad_rsp) cnt_drop <= cnt_drop + 1'b1;
-      if (decide_nak && nak_drop) cnt_drop <= cnt_drop + 1'b1;
-      if (take_nak || decide_nak && !nak_drop) cnt_nak <= cnt_nak + 1'b1;
-      if (implied && job == JOB_ACK) cnt_implied <= cnt_implied + 1'b1;
-      if (rd_err_valid && rd_err_ready) cnt_rd_err <= cnt_rd_err + 1'b1;
-      if (take_other) cnt_hold_ack <= cnt_hold_ack + 1'b1;
-    end
-  end
+  logic tmr_in_ready;
+  logic tmr_cmd_valid;
+  logic tmr_active;
+  logic config_unblock;
+
+  // A context WRITE lifts the block of a QP left in error or in an RNR wait.
+  assign config_unblock = state == ST_WRITE && job == JOB_CONFIG && !cfg_head.modify
+      && list_was_empty && known_q
+      && (row_rdata.state == QPS_ERROR || row_rdata.retry.rnr_wait);
+
+  lyr_rtx_notify #(
+      .CFG       (CFG),
+      .row_t     (qp_row_t),
+      .tmr_cmd_t (tmr_cmd_t),
+      .tmr_fire_t(tmr_fire_t),
+      .stat_ev_t (stat_ev_t)
+  ) u_notify (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .prescale        (glb_cfg.prescale),
+      .state           (state),
+      .job             (job),
+      .rec_kind        (rec_kind),
+      .row_key         (row_key),
+      .row_rdata       (row_rdata),
+      .row_q           (row_q),
+      .row_finish      (row_finish),
+      .list_was_empty  (list_was_empty),
+      .known_q         (known_q),
+      .rel_una         (rel_una),
+      .discard         (discard),
+      .fire_write      (fire_write),
+      .move_error      (move_error),
+      .move_reset      (move_reset),
+      .trunc_keep      (trunc_keep),
+      .rec_code        (rec_syndrome[4:0]),
+      .config_unblock  (config_unblock),
+      .gate_after_issue(gate_after_issue),
+      .gate_after_walk (gate_after_walk),
+      .decide_ack      (decide_ack),
+      .decide_rec      (decide_rec),
+      .walk_drop       (walk_drop),
+      .rec_drop        (rec_drop),
+      .rec_is_nak      (rec_is_nak),
+      .state_drop      (state_drop),
+      .bad_rsp         (bad_rsp),
+      .cause_valid     (cause_new.valid),
+      .cause_status    (cause_new.status),
+      .err_psn         (err_psn),
+      .implied_ack     (implied_ack),
+      .take_junk       (take_junk),
+      .implied         (implied),
+      .rd_err_taken    (rd_err_valid && rd_err_ready),
+      .take_other      (take_other),
+      .tmr_in_ready    (tmr_in_ready),
+      .tmr_cmd_valid   (tmr_cmd_valid),
+      .tmr_active      (tmr_active),
+      .fire_valid      (tmr_fire_valid),
+      .fire            (tmr_fire),
+      .fire_ready      (tmr_fire_ready),
+      .block_valid     (block_valid),
+      .block_qpn       (block_qpn),
+      .block_set       (block_set),
+      .block_read      (block_read),
+      .block_count     (block_count),
+      .stat_ev         (stat_ev)
+  );
+
+  assign room = block_count == '0 && tmr_in_ready;
 
   // ===========================================================================
-  // Statistics
+  // Activity
   // ===========================================================================
 
-  logic [2:0] nak_kind;
-  logic [4:0] nak_code;
-
-  assign nak_kind = ack_head.syndrome[7:5];
-  assign nak_code = ack_head.syndrome[4:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_ev <= '0;
-    end else begin
-      stat_ev <= '0;
-      stat_ev.nak_seq <= decide_nak && !nak_drop;
-      stat_ev.nak_rnr <= take_nak && nak_kind == 3'b001;
-      stat_ev.nak_invalid_req   <= take_nak && nak_kind == 3'b011 && (nak_code == 5'd1 || nak_code == 5'd4);
-      stat_ev.nak_remote_access <= take_nak && nak_kind == 3'b011 && nak_code == 5'd2;
-      stat_ev.nak_remote_op <= take_nak && nak_kind == 3'b011 && nak_code == 5'd3;
-      stat_ev.drop_state        <= state == ST_DECIDE && (job == JOB_ACK && walk_drop
-          || job == JOB_NAK && nak_drop) && state_drop;
-      stat_ev.drop_window       <= state == ST_DECIDE && (job == JOB_ACK && walk_drop
-          || job == JOB_NAK && nak_drop) && !state_drop || bad_rsp;
-      stat_ev.retx <= (state == ST_REWIND) ? rewind.discard : '0;
-    end
-  end
-
-  // ===========================================================================
-  // Recovery ports not used yet
-  // ===========================================================================
-
-  assign block_valid = 1'b0;
-  assign block_qpn   = '0;
-  assign block_set   = 1'b0;
-  assign block_read  = 1'b0;
-
-  assign flush_rec_ready = ready_en;
+  assign active = state != ST_IDLE || queued || cmpl_valid || credit_ret_valid || walk_busy
+      || hold_valid || stat_ev != '0 || hold_busy || tmr_cmd_valid || tmr_active
+      || block_count != '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rd_err, flush_rec_valid, flush_rec, cfg_head.modify, cfg_head.max_rd, cmpl_in_ready, ack_head.bth_opcode,
-      retire_entry.slots, retire_entry.first_psn, ctx_word.send, qpc_rsp.qpn, head_entry.done};
-
-  assign active = state != ST_IDLE || iss_head_valid || ack_head_valid || cfg_head_valid
-      || cmpl_valid || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0
-      || hold_state != HOLD_NONE;
+  assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid, ack_head.bth_opcode, retire_entry.slots, retire_entry.first_psn,
+      cmpl_in_ready, hold_held, hold_qpn, head_entry.done, head_entry.last_psn,
+      head_entry.head.first_psn, head_entry.head.slots, cfg_head.qpn, iss_head.qpn,
+      ack_head.qpn, err_head.qpn, fire_head, flush_q.slots, flush_q.qpn, row_q.max_rd,
+      glb_cfg.enable, glb_cfg.src_mac, glb_cfg.ttl};
 
   // ===========================================================================
   // Assertions
@@ -1043,7 +1165,10 @@ module lyr_rtx
   else $error("lyr_rtx: free list count out of range");
 
   a_entry_for_append :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pick && iss_head_valid && iss_blocked))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pick && room && iss_head_valid && !entry_avail && !take_cfg
+          && (iss_head.kind == ISS_MESSAGE || iss_head.kind == ISS_READ
+          || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ))))
   else $error("lyr_rtx: no tracking entry for an issue record");
 
   a_append_contiguous :
@@ -1059,14 +1184,14 @@ module lyr_rtx
 
   a_extend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_EXTEND |-> known_q && !row_rdata.empty
-          && row_rdata.tail_entry.op == 2'(WQE_READ) && iss_head.first_psn == row_rdata.nxt)
+      state == ST_WRITE && job == JOB_EXTEND |-> known_q && row_rdata.tail_entry.op == 2'(WQE_READ)
+          && row_rdata.tail_entry.wqe_idx == iss_head.wqe_idx && iss_head.first_psn == row_rdata.nxt)
   else $error("lyr_rtx: Read extension of QP %0d without an open Read", row_key);
 
   a_known_append :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_APPEND |-> known_q)
-  else $error("lyr_rtx: issue record for unconfigured QP %0d", row_key);
+      state == ST_WRITE && job == JOB_APPEND |-> known_q && row_rdata.state != QPS_ERROR)
+  else $error("lyr_rtx: issue record for QP %0d, unconfigured or in error", row_key);
 
   a_cmpl_room :
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_push |-> cmpl_in_ready)
@@ -1081,51 +1206,23 @@ module lyr_rtx
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid && !cmpl_ready |=> cmpl_valid)
   else $error("lyr_rtx: completion withdrawn");
 
-  a_ctx_after_head :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp |-> !head_load && !head_ofs_ok)
-  else $error("lyr_rtx: QP context returned before the head entry was ready");
-
-  a_rewind_held :
+  a_recovery_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_APPLY |-> hold_state == HOLD_HELD && hold_qpn == row_key)
-  else $error("lyr_rtx: rewind of QP %0d without its hold", row_key);
+      state == ST_TRUNC || state == ST_APPLY |-> hold_held && hold_qpn == row_key)
+  else $error("lyr_rtx: recovery of QP %0d without its hold", row_key);
 
-  a_rewind_credits :
+  logic row_fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_fresh <= 1'b0;
+    else row_fresh <= row_ce && !row_we;
+  end
+
+  a_row_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_REWIND |-> rewind.discard <= CRED_W'(CFG.psn_credits))
-  else $error("lyr_rtx: rewind discards %0d PSNs", rewind.discard);
+      state == ST_WRITE || state == ST_CHECK || state == ST_FLUSH |-> row_fresh)
+  else $error("lyr_rtx: QP %0d row used without a read", row_key);
 
-  a_rewind_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_REWIND |-> row_q.count != '0 && !row_q.empty)
-  else $error("lyr_rtx: rewind of an empty list");
-
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> state == ST_CTX && ctx_sent)
-  else $error("lyr_rtx: QP context response with no read outstanding");
-
-  a_qpc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      qpc_req_valid && !qpc_req_ready |=> qpc_req_valid && $stable(
-      qpc_req
-  ))
-  else $error("lyr_rtx: QP context request changed while waiting");
-
-  a_flush_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid && !flush_ready |=> flush_valid && $stable(
-      flush
-  ))
-  else $error("lyr_rtx: flush request changed while waiting");
-
-  a_hold_ack_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_other && iss_head.kind == ISS_HOLD_ACK |-> hold_state == HOLD_WAIT && iss_head.qpn == hold_qpn)
-  else $error("lyr_rtx: hold acknowledgement for QP %0d not asked for", iss_head.qpn);
-
-  a_iss_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid && !iss_ready |=> iss_valid)
-  else $error("lyr_rtx: issue record withdrawn");
 `endif
 
 endmodule

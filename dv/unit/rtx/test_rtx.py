@@ -15,7 +15,13 @@ SOURCES = [
     "rtl/lyr_regs_pkg.sv",
     "rtl/lyr_fifo.sv",
     "rtl/lyr_ram_1p.sv",
+    "rtl/lyr_rtx_pkg.sv",
     "rtl/lyr_rtx_walk.sv",
+    "rtl/lyr_rtx_rows.sv",
+    "rtl/lyr_rtx_notify.sv",
+    "rtl/lyr_rtx_select.sv",
+    "rtl/lyr_rtx_recover.sv",
+    "dv/unit/rtx/lyr_rtx_timer_tb.sv",
     "rtl/lyr_rtx.sv",
 ]
 
@@ -28,11 +34,14 @@ PERIOD_PS = 1740
 CREDITS = 4096
 POOL = 5120
 
+QPS_RESET = 0
 QPS_INIT = 1
 QPS_RTS = 3
+QPS_ERROR = 6
 ISS_MESSAGE = 0
 ISS_READ = 1
 ISS_HOLD_ACK = 2
+ISS_REPLAY = 3
 WQE_SEND = 0
 WQE_WRITE = 1
 WQE_READ = 2
@@ -46,6 +55,9 @@ RD_ERR = [("qpn", 10), ("wqe_idx", 16)]
 CMPL = [("qpn", 10), ("cqn", 5), ("wqe_idx", 16), ("opcode", 8), ("status", 8), ("syndrome", 8)]
 HOLD = [("qpn", 10), ("set", 1)]
 FLUSH = [("qpn", 10), ("idx", 16), ("mode", 2)]
+FLUSH_REC = [("qpn", 10), ("wqe_idx", 16), ("slots", 3), ("wqe_op", 2)]
+TMR_CMD = [("qpn", 10), ("op", 2), ("code", 5)]
+TMR_FIRE = [("qpn", 10), ("kind", 2)]
 QPC_REQ = [("op", 2), ("qpn", 10), ("wdata", 512)]
 QPC_RSP = [("qpn", 10), ("rdata", 512)]
 STAT_EV = [("nak_seq", 1), ("nak_rnr", 1), ("nak_remote_access", 1), ("nak_invalid_req", 1),
@@ -57,6 +69,29 @@ QPC_READ = 0
 QPC_WRITE = 1
 SYN_NAK_SEQ = 0x60
 SYN_NAK_INVALID = 0x61
+SYN_NAK_ACCESS = 0x62
+SYN_NAK_OP = 0x63
+SYN_RNR = 0x20
+FLUSH_REWIND = 0
+FLUSH_ERROR = 1
+FLUSH_RESET = 2
+TMR_DISARM = 0
+TMR_ACK = 1
+TMR_RNR = 2
+
+CST_SUCCESS = 0
+CST_LOCAL_ACCESS = 1
+CST_REMOTE_ACCESS = 2
+CST_REMOTE_INVALID = 3
+CST_REMOTE_OP = 4
+CST_RETRY_EXCEEDED = 5
+CST_RNR_EXCEEDED = 6
+CST_FLUSHED = 7
+
+# record choice of the design, sampled to apply records in its order
+PICKS = ("take_cfg", "take_append", "take_extend", "take_live", "take_other", "take_rec",
+         "take_ack", "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire",
+         "rec_nak", "ack_implied")
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -64,6 +99,9 @@ SEND_WQE = (472, 16)
 SEND_MSG_OFS = (440, 32)
 SEND_SGE_IDX = (436, 4)
 SEND_SGE_OFS = (404, 32)
+SEND_REPLAY = (403, 1)
+SEND_HORIZON = (379, 24)
+STATE = (0, 3)
 
 
 def field_get(word, place):
@@ -103,7 +141,7 @@ def psn_diff(later, earlier):
 
 
 # -----------------------------------------------------------------------------
-# Reference model of the tracking rules
+# Reference model of the tracking and recovery rules
 # -----------------------------------------------------------------------------
 
 
@@ -118,24 +156,48 @@ class Message:
 
 
 class QpModel:
-    def __init__(self, qpn, cqn, psn, state):
+    def __init__(self, qpn, cqn, psn, state, retry_cnt=7, rnr_retry=7, timeout=14):
         self.qpn = qpn
         self.cqn = cqn
         self.state = state
         self.una = psn
         self.nxt = psn
         self.messages = deque()
+        self.retry_cnt = retry_cnt
+        self.rnr_retry = rnr_retry
+        self.retry_left = retry_cnt
+        self.rnr_left = rnr_retry
+        self.timeout = timeout
+        self.nak_psn = None
+        self.rnr_wait = False
+        self.tail = None            # head fields of the newest message
+        self.replay = False
+        self.ignore = False
+        self.horizon = 0
+        self.live = psn
+
+
+class Outcome:
+    """What one recovery must do at the ports: drop, rewind, error or reset."""
+
+    def __init__(self, kind, qpn, **fields):
+        self.kind = kind
+        self.qpn = qpn
+        self.__dict__.update(fields)
+
+    def __repr__(self):
+        return f"Outcome({self.__dict__})"
 
 
 class TrackingModel:
-    """Acknowledgement rules of the specification, applied in record order.
+    """Acknowledgement and recovery rules of the specification, in the design's order.
 
     A record with PSN p walks the QP's messages from the oldest. A Send or
     Write that ends at or before p completes. One that ends after p takes an
     ACK up to p, and stops a Read response. A Read takes only a response at
     the expected PSN (the oldest unacknowledged one), which completes it at its
     last PSN once no further request follows. Anything else reaching a Read is
-    an implied sequence error, which in this step only stops the walk.
+    an implied sequence error, which here only stops the walk.
     """
 
     def __init__(self):
@@ -143,51 +205,106 @@ class TrackingModel:
         self.credits = 0
         self.completions = {}
         self.drops = 0
+        self.drop_state = 0
         self.naks = 0
         self.implied = 0
         self.in_use = 0
         self.peak = 0
+        self.errors = []            # (qpn, status, psn) of logged errors
 
-    def config(self, qpn, cqn, psn, state):
+    def config(self, qpn, cqn, psn, state, modify=0, retry_cnt=7, rnr_retry=7, timeout=14):
         qp = self.qps.get(qpn)
+        self.completions.setdefault(qpn, deque())
+        if modify:
+            if qp is not None:
+                qp.state = state
+            return
         if qp is None or not qp.messages:
-            self.qps[qpn] = QpModel(qpn, cqn, psn, state)
+            self.qps[qpn] = QpModel(qpn, cqn, psn, state, retry_cnt, rnr_retry, timeout)
         else:
             qp.cqn = cqn
             qp.state = state
-        self.completions.setdefault(qpn, deque())
+            qp.retry_cnt = qp.retry_left = retry_cnt
+            qp.rnr_retry = qp.rnr_left = rnr_retry
+            qp.timeout = timeout
 
     def issue(self, kind, qpn, wqe_idx=0, slots=1, op=0, first=0, last=0, done=1):
         if kind == ISS_HOLD_ACK:
             return
         qp = self.qps[qpn]
+        if kind == ISS_REPLAY and op != WQE_READ:
+            qp.live = psn_add(last, 1)
+            return
         assert first == qp.nxt, f"QP {qpn}: record starts at {first}, expected {qp.nxt}"
+        qp.live = psn_add(last, 1)
+        if (kind == ISS_MESSAGE and op != WQE_READ and qp.replay
+                and 0 < psn_diff(qp.horizon, first) < (1 << 23)):
+            qp.live = psn_add(first, 1)
         if kind == ISS_MESSAGE:
-            qp.messages.append(Message(wqe_idx, op, slots, first, last, done))
-            self.in_use += 1
-            self.peak = max(self.peak, self.in_use)
+            qp.tail = (wqe_idx, op, slots, first)
         else:
-            tail = qp.messages[-1]
-            assert tail.op == WQE_READ and not tail.done
-            tail.last = last
-            tail.done = done
+            # a further Read request takes an entry of its own, named by the message's head
+            assert qp.tail[1] == WQE_READ and qp.tail[0] == wqe_idx
+            wqe_idx, op, slots, first = qp.tail
+        qp.messages.append(Message(wqe_idx, op, slots, first, last, done))
+        self.in_use += 1
+        self.peak = max(self.peak, self.in_use)
         qp.nxt = psn_add(last, 1)
 
-    def ack(self, qpn, psn, syndrome=0, is_rsp=False):
-        if not is_rsp and syndrome >> 5:
-            self.naks += 1
-            return
-        qp = self.qps.get(qpn)
-        if qp is None or qp.state != QPS_RTS or not qp.messages:
-            self.drops += 1
-            return
+    def in_window(self, qp, psn):
         offset = psn_diff(psn, qp.una)
-        if offset >= psn_diff(qp.nxt, qp.una):
+        if qp.replay and offset < psn_diff(qp.horizon, qp.una):
+            return True
+        return bool(qp.messages) and offset < psn_diff(qp.nxt, qp.una)
+
+    def ack(self, qpn, psn, syndrome=0, is_rsp=False):
+        """An ACK or Read response. Returns True for an implied sequence error still to act."""
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS:
             self.drops += 1
-            return
+            self.drop_state += 1
+            return False
+        if not self.in_window(qp, psn):
+            self.drops += 1
+            return False
+        live_offset = psn_diff(qp.live, qp.una)
+        if qp.replay and psn_diff(psn, qp.una) >= live_offset:
+            if is_rsp:
+                self.drops += 1
+                return False
+            if live_offset == 0:
+                return False
+            psn = psn_add(qp.live, -1)
+        if not qp.messages:
+            return False
         start = qp.una
+        implied = self.walk(qp, psn, is_rsp)
+        if qp.una != start and not implied:
+            qp.retry_left = qp.retry_cnt
+            qp.rnr_left = qp.rnr_retry
+            qp.nak_psn = None
+            if is_rsp:
+                qp.ignore = False
+        self.replay_end(qp, start)
+        return implied and not qp.ignore
+
+    def replay_end(self, qp, start):
+        if qp.replay and psn_diff(qp.una, start) >= psn_diff(qp.horizon, start):
+            qp.replay = False
+            qp.ignore = False
+
+    def walk(self, qp, psn, is_rsp):
+        """Retire what PSN p acknowledges. Returns True where a Read missing a response stops it."""
+        offset = psn_diff(psn, qp.una)
+        start = qp.una
+        implied = False
         while qp.messages:
             message = qp.messages[0]
+            if message.op == WQE_READ and psn_add(message.last, 1) == qp.una:
+                # a Read request rewound inside its range has all it will get
+                qp.messages.popleft()
+                self.in_use -= 1
+                continue
             ends = psn_diff(message.last, start) <= offset
             if message.op != WQE_READ:
                 if ends:
@@ -207,34 +324,152 @@ class TrackingModel:
                 qp.una = psn_add(psn, 1)
                 if psn == message.last and message.done:
                     self.retire(qp)
+                elif psn == message.last:
+                    qp.messages.popleft()
+                    self.in_use -= 1
             else:
                 self.implied += 1
+                implied = True
             break
         self.credits += psn_diff(qp.una, start)
+        return implied
 
-    def nak(self, qpn, psn, live_psn, pmtu):
-        """Sequence error NAK: acknowledge before p, then go back to the oldest unacknowledged PSN.
+    def nak_window(self, qp, psn):
+        """A NAK is taken only for a QP in RTS with PSN p in the window, and not in an RNR wait."""
+        if qp is None or qp.state != QPS_RTS:
+            self.drops += 1
+            self.drop_state += 1
+            return False
+        if not qp.messages or not self.in_window(qp, psn) or qp.rnr_wait:
+            self.drops += 1
+            return False
+        return True
 
-        Returns None for a dropped NAK, else the rewind as (psn, wqe_idx, msg_ofs, discarded).
-        """
-        qp = self.qps.get(qpn)
-        if qp is None or qp.state != QPS_RTS or not qp.messages:
-            self.drops += 1
-            return None
-        if psn_diff(psn, qp.una) >= psn_diff(qp.nxt, qp.una):
-            self.drops += 1
-            return None
-        self.naks += 1
+    def ack_before(self, qp, psn):
+        """A NAK's acknowledgement of the PSNs before p. Returns True if it passed a missing response."""
+        start = qp.una
+        implied = False
         if psn != qp.una:
-            implied = self.implied
-            self.ack(qpn, psn_add(psn, -1))
-            self.implied = implied
+            count = self.implied
+            implied = self.walk(qp, psn_add(psn, -1), False)
+            self.implied = count
+        self.replay_end(qp, start)
+        return implied
+
+    def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
+        """Apply one recovery event. Returns the Outcome the ports must show."""
+        kind = event["kind"]
+        qpn = event["qpn"]
+        qp = self.qps.get(qpn)
+        if kind == "nak":
+            psn = event["psn"]
+            syndrome = event["syndrome"]
+            if not self.nak_window(qp, psn):
+                return Outcome("drop", qpn)
+            if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
+                self.drops += 1
+                return Outcome("drop", qpn)
+            self.naks += 1
+            bound = psn
+            if qp.replay and psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
+                bound = qp.live
+            if self.ack_before(qp, bound):
+                if qp.ignore:
+                    return Outcome("drop", qpn)
+                return self.implied_error(qp, live_psn, pmtu, wqe_of_ctx, posted)
+            if syndrome >> 5 == 1:
+                if qp.rnr_left == 0:
+                    return self.to_error(qp, CST_RNR_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
+                                         psn, live_psn, wqe_of_ctx, posted)
+                if qp.rnr_left != 7:
+                    qp.rnr_left -= 1
+                outcome = self.rewind(qp, live_psn, pmtu)
+                qp.rnr_wait = True
+                outcome.rnr_code = syndrome & 0x1F
+                return outcome
+            if syndrome == SYN_NAK_SEQ:
+                if qp.retry_left == 0:
+                    return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
+                                         qp.una, live_psn, wqe_of_ctx, posted)
+                qp.retry_left -= 1
+                outcome = self.rewind(qp, live_psn, pmtu)
+                qp.nak_psn = psn
+                return outcome
+            code = syndrome & 0x1F
+            status = {2: CST_REMOTE_ACCESS, 3: CST_REMOTE_OP}.get(code, CST_REMOTE_INVALID)
+            return self.to_error(qp, status, qp.messages[0].wqe_idx, syndrome, psn, live_psn,
+                                 wqe_of_ctx, posted)
+        if kind == "rd_err":
+            if qp is None or qp.state != QPS_RTS:
+                return Outcome("drop", qpn)
+            psn = qp.una
+            for message in qp.messages:
+                if message.wqe_idx == event["wqe_idx"]:
+                    psn = message.first
+                    break
+            return self.to_error(qp, CST_LOCAL_ACCESS, event["wqe_idx"], 0, psn, live_psn,
+                                 wqe_of_ctx, posted)
+        if kind == "implied":
+            if qp is None or qp.state != QPS_RTS or not qp.messages or qp.ignore or qp.rnr_wait:
+                return Outcome("drop", qpn)
+            return self.implied_error(qp, live_psn, pmtu, wqe_of_ctx, posted)
+        if kind == "timeout":
+            if qp is None or qp.state != QPS_RTS or not qp.messages or qp.rnr_wait:
+                return Outcome("drop", qpn)
+            if qp.retry_left == 0:
+                return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
+                                     live_psn, wqe_of_ctx, posted, timeout=True)
+            qp.retry_left -= 1
+            outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
+            outcome.timeout = True
+            return outcome
+        if kind == "to_error":
+            if qp is None or qp.state == QPS_ERROR:
+                return Outcome("drop", qpn)
+            return self.to_error(qp, None, None, 0, 0, live_psn, wqe_of_ctx, posted)
+        assert kind == "to_reset", kind
+        if qp is None:
+            return Outcome("drop", qpn)
+        discarded = psn_diff(live_psn, qp.una)
+        self.credits += discarded
+        self.in_use -= len(qp.messages)
+        qp.messages = deque()
+        qp.una = qp.nxt = live_psn
+        qp.state = QPS_RESET
+        qp.rnr_wait = False
+        qp.nak_psn = None
+        qp.replay = qp.ignore = False
+        return Outcome("reset", qpn, discarded=discarded)
+
+    def implied_error(self, qp, live_psn, pmtu, wqe_of_ctx, posted):
+        """A sequence error at the expected response: a rewind that starts a replay."""
+        if qp.retry_left == 0:
+            return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
+                                 live_psn, wqe_of_ctx, posted)
+        qp.retry_left -= 1
+        outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
+        outcome.implied = True
+        return outcome
+
+    def rewind(self, qp, live_psn, pmtu, start_replay=False):
+        """Go back to the oldest unacknowledged PSN. The head stays if the rewind lands inside it."""
+        replay_write = start_replay or qp.replay
+        if replay_write:
+            if not qp.replay or psn_diff(live_psn, qp.una) > psn_diff(qp.horizon, qp.una):
+                qp.horizon = live_psn
+            # a horizon at the rewind PSN leaves nothing to replay
+            replay_write = qp.horizon != qp.una
+            qp.replay = replay_write
+        if start_replay and replay_write:
+            qp.ignore = True
+        qp.live = qp.una
         rewind = qp.una
         head = qp.messages[0]
         offset = psn_diff(rewind, head.first)
         self.in_use -= len(qp.messages)
         if offset:
             qp.messages = deque([head])
+            qp.tail = (head.wqe_idx, head.op, head.slots, head.first)
             self.in_use += 1
             if head.op == WQE_READ:
                 head.last = psn_add(rewind, -1)
@@ -247,7 +482,44 @@ class TrackingModel:
             qp.nxt = rewind
         discarded = psn_diff(live_psn, rewind)
         self.credits += discarded
-        return rewind, head.wqe_idx, offset << (7 + pmtu), discarded
+        return Outcome("rewind", qp.qpn, psn=rewind, wqe_idx=head.wqe_idx,
+                       msg_ofs=offset << (7 + pmtu), discarded=discarded, kept=bool(offset),
+                       rnr_code=None, timeout=False, implied=False,
+                       replay=replay_write, horizon=qp.horizon)
+
+    def to_error(self, qp, status, cause_idx, syndrome, psn, live_psn, wqe_of_ctx, posted,
+                 timeout=False):
+        """Error move: give back every entry and credit, then expect one completion per WQE."""
+        oldest = qp.messages[0].wqe_idx if qp.messages else wqe_of_ctx
+        discarded = psn_diff(live_psn, qp.una)
+        self.credits += discarded
+        self.in_use -= len(qp.messages)
+        qp.messages = deque()
+        qp.una = qp.nxt = live_psn
+        qp.state = QPS_ERROR
+        qp.rnr_wait = False
+        qp.nak_psn = None
+        qp.replay = qp.ignore = False
+        if status is not None:
+            self.errors.append((qp.qpn, status, psn))
+        expected = self.completions[qp.qpn]
+        index = oldest
+        while index != posted[1]:
+            op, _ = posted[0][index]
+            cause = status is not None and index == cause_idx
+            expected.append({"qpn": qp.qpn, "cqn": qp.cqn, "wqe_idx": index, "opcode": op,
+                             "status": status if cause else CST_FLUSHED,
+                             "syndrome": syndrome if cause else 0})
+            index = (index + 1) % (1 << 16)
+        return Outcome("error", qp.qpn, status=status, psn=psn, idx=oldest, discarded=discarded,
+                       timeout=timeout)
+
+    def rnr_fire(self, qpn):
+        qp = self.qps.get(qpn)
+        if qp is None or qp.state != QPS_RTS or not qp.rnr_wait:
+            return None
+        qp.rnr_wait = False
+        return bool(qp.messages)
 
     def retire(self, qp):
         message = qp.messages.popleft()
@@ -268,7 +540,7 @@ class Channel:
     def __init__(self, dut, valid, data, ready, layout):
         self.dut = dut
         self.valid = getattr(dut, valid)
-        self.data = getattr(dut, data)
+        self.data = getattr(dut, data) if data else None
         self.ready = getattr(dut, ready)
         self.layout = layout
         self.queue = deque()
@@ -282,9 +554,12 @@ class Channel:
                 self.current = self.queue.popleft()
         if self.current is not None:
             self.valid.value = 1
-            self.data.value = pack(self.layout, **self.current)
+            self.put(self.current)
         else:
             self.valid.value = 0
+
+    def put(self, record):
+        self.data.value = pack(self.layout, **record)
 
     def sample(self):
         if self.current is not None and int(self.valid.value) and int(self.ready.value):
@@ -295,6 +570,19 @@ class Channel:
         return self.current is not None or bool(self.queue)
 
 
+class FireChannel(Channel):
+    """Timer fires, driven through the testbench timer's control signals."""
+
+    def __init__(self, dut):
+        timer = dut.u_notify.u_timer
+        super().__init__(timer, "tb_fire_valid", None, "fire_ready", TMR_FIRE)
+        self.timer = timer
+
+    def put(self, record):
+        self.timer.tb_fire_qpn.value = record["qpn"]
+        self.timer.tb_fire_kind.value = record["kind"]
+
+
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -302,12 +590,16 @@ class Bench:
         self.model = TrackingModel()
         self.cfg = Channel(dut, "rtx_cfg_valid", "rtx_cfg", "rtx_cfg_ready", RTX_CFG)
         self.iss = Channel(dut, "iss_valid", "iss", "iss_ready", ISSUE)
-        self.iss.hold_acks = 0
         self.ack = Channel(dut, "ack_valid", "ack", "ack_ready", ACK)
         self.rd_err = Channel(dut, "rd_err_valid", "rd_err", "rd_err_ready", RD_ERR)
-        self.channels = [self.cfg, self.iss, self.ack, self.rd_err]
+        self.fires = FireChannel(dut)
+        self.flush_recs = Channel(dut, "flush_rec_valid", "flush_rec", "flush_rec_ready",
+                                  FLUSH_REC)
+        self.channels = [self.cfg, self.iss, self.ack, self.rd_err, self.fires, self.flush_recs]
+        self.accepted = {name: deque() for name in ("cfg", "iss", "ack", "rd_err", "fire")}
         for channel in self.channels:
             channel.rng = self.rng
+        self.requesters = {}
         self.cmpl_ready_rate = 1.0
         self.cycle = 0
         self.pending = None
@@ -316,6 +608,7 @@ class Bench:
         self.credit_pulses = 0
         self.on_issue = None
         self.on_cycle = None
+        self.on_outcome = None
         self.walk_waits = 0
         self.contexts = {}          # QP context words of the QP context store model
         self.qpc_reads = deque()    # [cycles left, qpn]
@@ -327,10 +620,15 @@ class Bench:
         self.hold_pending = []      # [cycles left, qpn]
         self.flush_wait = 0
         self.stats = {name: 0 for name, _ in STAT_EV}
+        self.err_events = []
         self.pmtu = {}
-        self.rewinds = []
-        self.naks_waiting = deque()
-        self.expected_rewind = None
+        self.rewinds = []           # (qpn, rewind tuple or None) of every finished NAK or timeout
+        self.outcomes = []          # every finished recovery
+        self.expected = None        # recovery under way: (outcome, marks, context)
+        self.blocks = []            # (qpn, set, read)
+        self.blocked = set()
+        self.timer_cmds = []        # (qpn, op, code)
+        self.timers = {}            # qpn -> (op, code) of the armed deadline
 
     async def start(self):
         dut = self.dut
@@ -343,6 +641,11 @@ class Bench:
         dut.qpc_rsp_valid.value = 0
         dut.qpc_rsp.value = 0
         dut.flush_ready.value = 0
+        dut.flush_rec.value = 0
+        dut.u_notify.u_timer.tb_cmd_ready.value = 1
+        dut.u_notify.u_timer.tb_fire_qpn.value = 0
+        dut.u_notify.u_timer.tb_fire_kind.value = 0
+        dut.u_notify.u_timer.tb_active.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -356,16 +659,22 @@ class Bench:
         for _ in range(cycles):
             await ReadOnly()
             for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
-                         "cmpl_valid", "credit_ret_valid"):
+                         "flush_rec_ready", "cmpl_valid", "credit_ret_valid", "block_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+            assert int(dut.u_notify.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.pending = None
         for channel in self.channels:
             channel.current = None
+        for queue in self.accepted.values():
+            queue.clear()
         self.qpc_reads.clear()
         self.hold_pending = []
         self.held.clear()
+        self.blocked.clear()
+        self.timers.clear()
+        self.expected = None
         self.drive()
 
     def drive(self):
@@ -403,25 +712,34 @@ class Bench:
             "iss": self.iss.sample(),
             "ack": self.ack.sample(),
             "rd_err": self.rd_err.sample(),
+            "fire": self.fires.sample(),
+            "flush_rec": self.flush_recs.sample(),
         }
+        picks = {name: int(getattr(dut, name).value) for name in PICKS}
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
         credit = int(dut.credit_ret.value) if int(dut.credit_ret_valid.value) else None
-        recovery = {"hold": None, "qpc": None, "rsp": None, "flush": None}
+        recovery = {"hold": None, "qpc": None, "flush": None, "block": None, "timer": None}
         if int(dut.hold_valid.value):
             recovery["hold"] = unpack(HOLD, int(dut.hold.value))
         if int(dut.qpc_req_valid.value) and int(dut.qpc_req_ready.value):
             recovery["qpc"] = unpack(QPC_REQ, int(dut.qpc_req.value))
         if int(dut.flush_valid.value) and int(dut.flush_ready.value):
             recovery["flush"] = unpack(FLUSH, int(dut.flush.value))
+        if int(dut.block_valid.value):
+            recovery["block"] = (int(dut.block_qpn.value), int(dut.block_set.value),
+                                 int(dut.block_read.value))
+        timer = dut.u_notify.u_timer
+        if int(timer.cmd_valid.value) and int(timer.cmd_ready.value):
+            recovery["timer"] = unpack(TMR_CMD, int(timer.cmd.value))
         stat = unpack(STAT_EV, int(dut.stat_ev.value))
-        return taken, cmpl, credit, recovery, stat
+        return taken, picks, cmpl, credit, recovery, stat
 
     def commit(self, sample):
         if sample is None:
             return
-        taken, cmpl, credit, recovery, stat = sample
+        taken, picks, cmpl, credit, recovery, stat = sample
         model = self.model
 
         hold = recovery["hold"]
@@ -434,7 +752,7 @@ class Bench:
             else:
                 assert hold["qpn"] in self.held, f"QP {hold['qpn']} released but not held"
                 self.held.discard(hold["qpn"])
-                self.rewind_done(hold["qpn"])
+                self.recovery_done(hold["qpn"])
         request = recovery["qpc"]
         if request:
             assert request["qpn"] in self.held, f"QP context access to unheld QP {request['qpn']}"
@@ -447,35 +765,78 @@ class Bench:
         if recovery["flush"]:
             flush = recovery["flush"]
             assert flush["qpn"] in self.held, f"flush of unheld QP {flush['qpn']}"
-            self.flushes.append((flush["qpn"], flush["idx"]))
+            self.flushes.append((flush["qpn"], flush["idx"], flush["mode"]))
             self.flush_wait = self.rng.randint(1, 6)
+            if flush["mode"] == FLUSH_ERROR:
+                self.prefetch_flush(flush["qpn"], flush["idx"])
+        if recovery["block"]:
+            qpn, block_set, read = recovery["block"]
+            self.blocks.append(recovery["block"])
+            if not read:
+                if block_set:
+                    self.blocked.add(qpn)
+                else:
+                    self.blocked.discard(qpn)
+        if recovery["timer"]:
+            command = recovery["timer"]
+            self.timer_cmds.append((command["qpn"], command["op"], command["code"]))
+            if command["op"] == TMR_DISARM:
+                self.timers.pop(command["qpn"], None)
+            else:
+                self.timers[command["qpn"]] = (command["op"], command["code"])
         for name, value in stat.items():
             self.stats[name] += value
+        if stat["err_valid"]:
+            self.err_events.append((stat["err_qpn"], stat["err_cause"], stat["err_psn"]))
 
-        # the design applies configuration, then issue records, then acknowledgements
-        if taken["cfg"]:
-            self.cfg.current = None
-            record = taken["cfg"]
-            model.config(record["qpn"], record["cqn"], record["psn"], record["state"])
-        if taken["iss"]:
-            self.iss.current = None
-            record = taken["iss"]
+        # records apply in the order the design picks them
+        if picks["take_cfg"]:
+            record = self.accepted["cfg"].popleft()
+            assert not (record["modify"] and record["state"] in (QPS_ERROR, QPS_RESET))
+            model.config(record["qpn"], record["cqn"], record["psn"], record["state"],
+                         record["modify"], record["retry_cnt"], record["rnr_retry"],
+                         record["timeout"])
+            self.pmtu.setdefault(record["qpn"], record["pmtu"])
+            if not record["modify"]:
+                # the QP context starts where the configuration puts the send state
+                requester = self.requesters.get(record["qpn"])
+                word = self.contexts.get(record["qpn"], 0x5A5A << 300 | 0x33 << 100)
+                word = field_set(word, SEND_PSN, record["psn"])
+                self.contexts[record["qpn"]] = field_set(
+                    word, SEND_WQE, requester.ring_start if requester else 0)
+        if picks["take_append"] or picks["take_extend"] or picks["take_live"] or picks["take_other"]:
+            record = self.accepted["iss"].popleft()
             model.issue(record["kind"], record["qpn"], record["wqe_idx"], record["slots"],
                         record["wqe_op"], record["first_psn"], record["last_psn"], record["done"])
+            if record["kind"] != ISS_HOLD_ACK:
+                self.checked_in(record)
             if self.on_issue:
                 self.on_issue(record)
-            if record["kind"] == ISS_HOLD_ACK:
-                self.nak_taken(record["qpn"])
-        if taken["ack"]:
-            self.ack.current = None
-            record = taken["ack"]
-            if record["syndrome"] == SYN_NAK_SEQ and not record["is_rd_rsp"]:
-                self.naks_waiting.append(record)
-            else:
-                model.ack(record["qpn"], record["psn"], record["syndrome"],
-                          bool(record["is_rd_rsp"]))
-        if taken["rd_err"]:
-            self.rd_err.current = None
+        if picks["take_ack"] or picks["take_junk"]:
+            record = self.accepted["ack"].popleft()
+            if picks["take_junk"]:
+                model.naks += 1
+            elif model.ack(record["qpn"], record["psn"], record["syndrome"],
+                           bool(record["is_rd_rsp"])):
+                # it passed a missing Read response and waits for its QP's hold
+                self.accepted["ack"].appendleft(record)
+        if picks["take_fire"]:
+            record = self.accepted["fire"].popleft()
+            assert record["kind"] == TMR_RNR
+            model.rnr_fire(record["qpn"])
+        if picks["take_rec"]:
+            self.recovery_taken(picks)
+
+        for name in ("cfg", "iss", "ack", "rd_err", "fire"):
+            if taken[name]:
+                self.accepted[name].append(taken[name])
+                channel = {"rd_err": self.rd_err, "fire": self.fires}.get(name) or getattr(self, name)
+                channel.current = None
+                if name == "fire" and self.timers.get(taken[name]["qpn"], (None,))[0] == taken[name]["kind"]:
+                    self.timers.pop(taken[name]["qpn"])
+        if taken["flush_rec"]:
+            self.flush_recs.current = None
+
         if cmpl is not None:
             expected = model.completions.get(cmpl["qpn"])
             assert expected, f"cycle {self.cycle}: unexpected completion {cmpl}"
@@ -487,35 +848,106 @@ class Bench:
             self.credits += credit
             self.credit_pulses += 1
 
-    def nak_taken(self, qpn):
-        """The hold is acknowledged: the design applies the NAK next, after the issue records."""
-        record = self.naks_waiting.popleft()
-        assert record["qpn"] == qpn, f"hold acknowledged for QP {qpn}, NAK of QP {record['qpn']}"
-        context = self.contexts.get(qpn, 0)
-        pmtu = self.pmtu.get(qpn, 1)
-        result = self.model.nak(qpn, record["psn"], field_get(context, SEND_PSN), pmtu)
-        self.expected_rewind = (qpn, result, len(self.qpc_writes), len(self.flushes), context)
+    def checked_in(self, record):
+        """The segmenter left the send state behind the record in the QP context."""
+        qpn = record["qpn"]
+        word = self.contexts.get(qpn, 0x5A5A << 300 | 0x33 << 100 | qpn)
+        word = field_set(word, SEND_PSN, psn_add(record["last_psn"], 1))
+        next_wqe = (record["wqe_idx"] + record["done"]) % (1 << 16)
+        self.contexts[qpn] = field_set(word, SEND_WQE, next_wqe)
 
-    def rewind_done(self, qpn):
-        assert self.expected_rewind and self.expected_rewind[0] == qpn, "release with no NAK"
-        _, result, writes, flushes, context = self.expected_rewind
-        self.expected_rewind = None
-        self.rewinds.append((qpn, result))
-        if result is None:
-            assert len(self.flushes) == flushes and len(self.qpc_writes) == writes
+    def prefetch_flush(self, qpn, idx):
+        """The prefetch unit in flush mode: one flush record per posted WQE from idx."""
+        requester = self.requesters.get(qpn)
+        while requester and idx != requester.wqe_idx:
+            op, slots = requester.wqes[idx]
+            self.flush_recs.queue.append({"qpn": qpn, "wqe_idx": idx, "slots": slots,
+                                          "wqe_op": op})
+            idx = (idx + 1) % (1 << 16)
+
+    def recovery_taken(self, picks):
+        """The design starts a recovery on its held QP: apply it to the model."""
+        if picks["rec_nak"]:
+            record = self.accepted["ack"].popleft()
+            event = {"kind": "implied" if picks["ack_implied"] else "nak", "qpn": record["qpn"],
+                     "psn": record["psn"], "syndrome": record["syndrome"]}
+        elif picks["rec_err"]:
+            record = self.accepted["rd_err"].popleft()
+            event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
+        elif picks["rec_fire"]:
+            record = self.accepted["fire"].popleft()
+            assert record["kind"] == TMR_ACK
+            event = {"kind": "timeout", "qpn": record["qpn"]}
+        else:
+            record = self.accepted["cfg"].popleft()
+            event = {"kind": "to_error" if record["state"] == QPS_ERROR else "to_reset",
+                     "qpn": record["qpn"]}
+        qpn = event["qpn"]
+        context = self.contexts.get(qpn, 0)
+        requester = self.requesters.get(qpn)
+        posted = (requester.wqes, requester.wqe_idx) if requester else ({}, 0)
+        outcome = self.model.recover(event, context, field_get(context, SEND_PSN),
+                                     field_get(context, SEND_WQE), self.pmtu.get(qpn, 1), posted)
+        marks = (len(self.qpc_writes), len(self.flushes), len(self.blocks), len(self.timer_cmds))
+        self.expected = (outcome, marks, context)
+
+    def recovery_done(self, qpn):
+        assert self.expected and self.expected[0].qpn == qpn, "release with no recovery"
+        outcome, marks, context = self.expected
+        self.expected = None
+        self.outcomes.append(outcome)
+        if self.on_outcome:
+            self.on_outcome(outcome)
+        writes = self.qpc_writes[marks[0]:]
+        flushes = self.flushes[marks[1]:]
+        blocks = [b for b in self.blocks[marks[2]:] if b[0] == qpn]
+        timers = [t for t in self.timer_cmds[marks[3]:] if t[0] == qpn]
+        result = None
+        if outcome.kind == "rewind":
+            result = (outcome.psn, outcome.wqe_idx, outcome.msg_ofs, outcome.discarded)
+        if outcome.kind != "error" or not outcome.timeout:
+            self.rewinds.append((qpn, result))
+        if outcome.kind == "drop":
+            assert not writes and not flushes, f"dropped recovery of QP {qpn} acted"
             return
-        psn, wqe_idx, msg_ofs, _ = result
-        assert len(self.qpc_writes) == writes + 1, "rewind without one QP context write"
-        assert len(self.flushes) == flushes + 1, "rewind without one flush"
-        want = context
-        for place, value in ((SEND_PSN, psn), (SEND_WQE, wqe_idx), (SEND_MSG_OFS, msg_ofs),
-                             (SEND_SGE_IDX, 0), (SEND_SGE_OFS, msg_ofs)):
-            want = field_set(want, place, value)
-        got = self.qpc_writes[-1][1]
-        assert got == want, (
-            f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
-            f"ofs {field_get(got, SEND_MSG_OFS)}, expected {psn} {wqe_idx} {msg_ofs}")
-        assert self.flushes[-1] == (qpn, wqe_idx), f"flush {self.flushes[-1]}"
+        timeout = self.model.qps[qpn].timeout
+        if outcome.kind == "rewind":
+            assert len(writes) == 1, "rewind without one QP context write"
+            assert len(flushes) == 1, "rewind without one flush"
+            want = context
+            for place, value in ((SEND_PSN, outcome.psn), (SEND_WQE, outcome.wqe_idx),
+                                 (SEND_MSG_OFS, outcome.msg_ofs), (SEND_SGE_IDX, 0),
+                                 (SEND_SGE_OFS, outcome.msg_ofs)):
+                want = field_set(want, place, value)
+            if outcome.replay:
+                want = field_set(field_set(want, SEND_REPLAY, 1), SEND_HORIZON, outcome.horizon)
+            got = writes[0][1]
+            assert got == want, (
+                f"QP {qpn} rewound to psn {field_get(got, SEND_PSN)} wqe {field_get(got, SEND_WQE)} "
+                f"ofs {field_get(got, SEND_MSG_OFS)}, expected {outcome.psn} {outcome.wqe_idx} "
+                f"{outcome.msg_ofs}")
+            assert flushes[0] == (qpn, outcome.wqe_idx, FLUSH_REWIND), f"flush {flushes[0]}"
+            if outcome.rnr_code is not None:
+                assert blocks == [(qpn, 0, 1), (qpn, 1, 0)], f"RNR blocks {blocks}"
+                assert timers == [(qpn, TMR_RNR, outcome.rnr_code)], f"RNR timers {timers}"
+            else:
+                assert blocks == [(qpn, 0, 1)], f"rewind blocks {blocks}"
+                want_timer = (qpn, TMR_ACK, timeout) if outcome.kept else (qpn, TMR_DISARM, 0)
+                assert timers == [want_timer], f"rewind timers {timers}, expected {want_timer}"
+            return
+        want_state = QPS_ERROR if outcome.kind == "error" else QPS_RESET
+        if outcome.kind == "error":
+            assert len(writes) == 1, "error move without one QP context write"
+            want = field_set(field_set(context, STATE, QPS_ERROR), SEND_REPLAY, 0)
+            assert writes[0][1] == want, "error move wrote more than the state"
+            assert flushes == [(qpn, outcome.idx, FLUSH_ERROR)], f"error flush {flushes}"
+            assert blocks == [(qpn, 0, 1), (qpn, 1, 0)], f"error blocks {blocks}"
+        else:
+            assert not writes, "reset move wrote the QP context"
+            assert len(flushes) == 1 and flushes[0][2] == FLUSH_RESET, f"reset flush {flushes}"
+            assert blocks == [(qpn, 0, 1), (qpn, 0, 0)], f"reset blocks {blocks}"
+        assert timers == [(qpn, TMR_DISARM, 0)], f"move timers {timers}"
+        assert self.model.qps[qpn].state == want_state
 
     async def run(self, cycles, stop=None):
         dut = self.dut
@@ -537,6 +969,7 @@ class Bench:
         return (
             not int(self.dut.active.value)
             and not any(channel.busy() for channel in self.channels)
+            and not self.hold_pending
             and all(not queue for queue in self.model.completions.values())
         )
 
@@ -546,6 +979,22 @@ class Bench:
         await self.run(8)
         assert self.model.credits == self.credits, (
             f"credits returned {self.credits}, model {self.model.credits}")
+        self.check_timers_and_blocks()
+
+    def check_timers_and_blocks(self):
+        """Quiet state: one ACK deadline per QP with entries, RNR waits and errors blocked."""
+        for qpn, qp in self.model.qps.items():
+            timer = self.timers.get(qpn)
+            if qp.state == QPS_RTS and qp.rnr_wait:
+                assert timer and timer[0] == TMR_RNR, f"QP {qpn} waits with timer {timer}"
+                assert qpn in self.blocked, f"QP {qpn} waits unblocked"
+            elif qp.state == QPS_RTS and qp.messages:
+                assert timer == (TMR_ACK, qp.timeout), f"QP {qpn} has entries, timer {timer}"
+                assert qpn not in self.blocked, f"QP {qpn} blocked"
+            elif qp.state in (QPS_RTS, QPS_ERROR, QPS_RESET):
+                assert timer is None, f"QP {qpn} in state {qp.state} with timer {timer}"
+                assert (qpn in self.blocked) == (qp.state == QPS_ERROR), (
+                    f"QP {qpn} in state {qp.state}, blocked {qpn in self.blocked}")
 
     async def wait_idle(self, limit=40):
         for index in range(limit):
@@ -557,11 +1006,15 @@ class Bench:
     def counters(self):
         dut = self.dut
         return {
-            "drop": int(dut.cnt_drop.value),
-            "nak": int(dut.cnt_nak.value),
-            "implied": int(dut.cnt_implied.value),
-            "rd_err": int(dut.cnt_rd_err.value),
+            "drop": int(dut.u_notify.cnt_drop.value),
+            "nak": int(dut.u_notify.cnt_nak.value),
+            "implied": int(dut.u_notify.cnt_implied.value),
+            "rd_err": int(dut.u_notify.cnt_rd_err.value),
         }
+
+    def fire(self, qpn, kind=TMR_ACK):
+        """The timer fires for the QP, as the real timer would once its deadline passed."""
+        self.fires.queue.append({"qpn": qpn, "kind": kind})
 
 
 # -----------------------------------------------------------------------------
@@ -579,20 +1032,33 @@ class Requester:
         self.psn = psn
         self.start = psn
         self.wqe_idx = ring_start
+        self.ring_start = ring_start
         self.sent = psn             # one past the newest PSN the peer may acknowledge
         self.acked = psn            # peer's view of the oldest unacknowledged PSN
         self.reads = deque()        # (first, last) response ranges, in order
         self.ranges = deque()       # (first, last, is_read) of every record, in order
+        self.wqes = {}              # ring index -> (opcode, slots) of every posted WQE
+        self.timeout = 14
+        self.retry_cnt = 7
+        self.rnr_retry = 7
+        self.max_rd = 0
+        bench.requesters[qpn] = self
 
     def configure(self, state=QPS_RTS):
         self.bench.cfg.queue.append(
-            {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": 14, "retry_cnt": 7,
-             "rnr_retry": 7, "psn": self.psn, "state": state})
+            {"qpn": self.qpn, "cqn": self.cqn, "pmtu": 1, "timeout": self.timeout,
+             "retry_cnt": self.retry_cnt, "rnr_retry": self.rnr_retry, "max_rd": self.max_rd,
+             "psn": self.psn, "state": state})
+
+    def modify(self, state):
+        self.bench.cfg.queue.append({"modify": 1, "qpn": self.qpn, "cqn": self.cqn, "pmtu": 1,
+                                     "psn": self.psn, "state": state})
 
     def message(self, op, packets, requests=1):
         """Queue one WQE: Send or Write of n packets, or a Read of n responses in requests."""
         rng = self.bench.rng
         slots = rng.randint(1, 4)
+        self.wqes[self.wqe_idx] = (op, slots)
         if op != WQE_READ:
             self.bench.iss.queue.append(
                 {"kind": ISS_MESSAGE, "qpn": self.qpn, "wqe_idx": self.wqe_idx, "slots": slots,
@@ -732,7 +1198,8 @@ async def test_coalesced_random(dut):
     await bench.run(10)
     for requester in requesters:
         random_messages(requester, 60)
-    peer = Peer(bench, requesters)
+    # responses stay in order, because an overtaken one would start a replay
+    peer = Peer(bench, requesters, swap_rate=0.0)
     bench.iss.gap = 0.3
     bench.cmpl_ready_rate = 0.7
     await run_traffic(bench, peer, 4000)
@@ -745,7 +1212,6 @@ async def test_coalesced_random(dut):
     assert counters["drop"] == bench.model.drops
     assert counters["implied"] == bench.model.implied
     assert bench.model.drops > 5, "no duplicate or stale ACK was exercised"
-    assert bench.model.implied > 5, "no response overtook the expected one"
     total = sum(psn_diff(r.psn, r.start) for r in requesters)
     assert bench.credits == total, f"credits returned {bench.credits}, issued {total}"
     idle = await bench.wait_idle()
@@ -754,7 +1220,8 @@ async def test_coalesced_random(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_read_retirement(dut):
-    """A Read completes only with its last response, and an ACK past it stops there."""
+    """A Read completes only with its last response, and an ACK past a missing one is an implied
+    sequence error that starts a replay."""
     bench = Bench(dut, 22)
     await bench.start()
     qp = Requester(bench, 5, 3, 100)
@@ -767,28 +1234,48 @@ async def test_read_retirement(dut):
     qp.message(WQE_SEND, 2)
     await bench.run(20)
 
-    # responses 100..102 then an ACK of 104: the response at 103 is missing
+    # responses 100..102 then an ACK of 104: the response at 103 is missing, so the QP goes
+    # back to 103 and replays up to 107
     for psn in (100, 101, 102):
         bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
     bench.ack.queue.append({"qpn": 5, "psn": 104})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 0, "Read completed without its last response"
     assert bench.counters()["implied"] == 1
-    assert bench.credits == 3
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.implied and outcome.psn == 103
+    assert outcome.replay and outcome.horizon == 107
+    assert bench.credits == 3 + 4 and bench.stats["nak_seq"] == 1
 
-    # a response past the expected one is also an implied error
+    # the segmenter asks for the missing response alone, then sends the rest again
+    bench.iss.queue.extend([
+        {"kind": ISS_REPLAY, "qpn": 5, "wqe_idx": 0, "slots": qp.wqes[0][1], "wqe_op": WQE_READ,
+         "first_psn": 103, "last_psn": 103, "done": 1},
+        {"kind": ISS_MESSAGE, "qpn": 5, "wqe_idx": 1, "slots": qp.wqes[1][1],
+         "wqe_op": WQE_WRITE, "first_psn": 104, "last_psn": 104, "done": 1},
+        {"kind": ISS_MESSAGE, "qpn": 5, "wqe_idx": 2, "slots": qp.wqes[2][1],
+         "wqe_op": WQE_SEND, "first_psn": 105, "last_psn": 106, "done": 1}])
+    await bench.drain(400)
+
+    # while it waits for 103, a response past it and an ACK past the live PSN change nothing
     bench.ack.queue.append({"qpn": 5, "psn": 104, "is_rd_rsp": 1})
     await bench.drain(400)
-    assert bench.counters()["implied"] == 2
+    assert bench.counters()["implied"] == 2 and len(bench.outcomes) == 1
 
-    # the missing response, then the ACK again
+    # the missing response, then an ACK of 106 cut back to the live PSN 106
     bench.ack.queue.append({"qpn": 5, "psn": 103, "is_rd_rsp": 1})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 1
     bench.ack.queue.append({"qpn": 5, "psn": 106})
     await bench.drain(400)
-    assert bench.got.get(5, 0) == 3
-    assert bench.credits == 7
+    assert bench.got.get(5, 0) == 2 and bench.model.qps[5].replay
+    bench.iss.queue.append({"kind": ISS_REPLAY, "qpn": 5, "wqe_idx": 2, "slots": qp.wqes[2][1],
+                            "wqe_op": WQE_SEND, "first_psn": 106, "last_psn": 106, "done": 1})
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 5, "psn": 106})
+    await bench.drain(400)
+    assert bench.got.get(5, 0) == 3 and not bench.model.qps[5].replay
+    assert bench.credits == 7 + 4
 
     # a later Read's first response acknowledges the Write before it
     qp.message(WQE_WRITE, 3)
@@ -808,12 +1295,12 @@ async def test_read_retirement(dut):
         bench.ack.queue.append({"qpn": 5, "psn": psn, "is_rd_rsp": 1})
     await bench.drain(400)
     assert bench.got.get(5, 0) == 6
-    assert bench.credits == 7 + 3 + 2 + 9
+    assert bench.credits == 7 + 4 + 3 + 2 + 9
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_drops(dut):
-    """Duplicate, stale and out-of-window records, NAKs, read errors and non-RTS QPs."""
+    """Duplicate, stale and out-of-window records, read errors and non-RTS QPs."""
     bench = Bench(dut, 23)
     await bench.start()
     live = Requester(bench, 9, 1, PSN_MOD - 3)
@@ -829,7 +1316,6 @@ async def test_drops(dut):
     records = [
         {"qpn": 9, "psn": PSN_MOD - 4},           # before the window
         {"qpn": 9, "psn": 3},                      # past the newest PSN
-        {"qpn": 9, "psn": PSN_MOD - 2, "syndrome": SYN_NAK_INVALID},  # NAK, counted only
         {"qpn": 9, "psn": PSN_MOD - 2},           # first message
         {"qpn": 9, "psn": PSN_MOD - 2},           # duplicate
         {"qpn": 9, "psn": 0},                      # part of the Write, across the wrap
@@ -840,13 +1326,13 @@ async def test_drops(dut):
         {"qpn": 9, "psn": 2},                      # rest of the Write
     ]
     bench.ack.queue.extend(records)
-    bench.rd_err.queue.extend([{"qpn": 9, "wqe_idx": 1}, {"qpn": 10, "wqe_idx": 0}])
+    bench.rd_err.queue.extend([{"qpn": 10, "wqe_idx": 0}, {"qpn": 11, "wqe_idx": 0}])
     await bench.drain(600)
     counters = bench.counters()
     dut._log.info("counters %s", counters)
     assert bench.got.get(9, 0) == 2
-    assert counters == {"drop": 7, "nak": 1, "implied": 0, "rd_err": 2}
-    assert bench.model.drops == 7 and bench.model.naks == 1
+    assert counters == {"drop": 7, "nak": 0, "implied": 0, "rd_err": 2}
+    assert bench.model.drops == 7 and bench.model.naks == 0
     assert bench.credits == 6
 
     # a later configuration of an idle QP starts a new PSN space
@@ -942,7 +1428,7 @@ async def test_reset_mid_traffic(dut):
         for requester in requesters:
             requester.configure()
             random_messages(requester, 20, 4)
-        peer = Peer(bench, requesters, ack_rate=0.5)
+        peer = Peer(bench, requesters, ack_rate=0.5, swap_rate=0.0)
         await run_traffic(bench, peer, 150 + 50 * round_index)
 
         # everything in flight is lost with the reset
@@ -957,7 +1443,7 @@ async def test_reset_mid_traffic(dut):
         await bench.reset(3)
         for requester in requesters:
             random_messages(requester, 10, 4)
-        peer = Peer(bench, requesters, ack_rate=0.5)
+        peer = Peer(bench, requesters, ack_rate=0.5, swap_rate=0.0)
         await settle(bench, peer)
         check_all_completed(bench, requesters)
 
@@ -1041,35 +1527,46 @@ def set_live_psn(bench, qpn, psn):
     bench.contexts[qpn] = field_set(word, SEND_PSN, psn)
 
 
-async def nak_and_wait(bench, qpn, psn, limit=400):
+async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
     rewinds = len(bench.rewinds)
-    bench.ack.queue.append({"qpn": qpn, "psn": psn, "syndrome": SYN_NAK_SEQ})
+    bench.ack.queue.append({"qpn": qpn, "psn": psn, "syndrome": syndrome})
     done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
     dut = bench.dut
     assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
-                  f"hold {int(dut.hold_state.value)}, holds {bench.holds}, "
-                  f"waiting {list(bench.naks_waiting)}, expected {bench.expected_rewind}")
+                  f"hold {int(dut.u_select.hold_state.value)}, holds {bench.holds}, "
+                  f"expected {bench.expected}")
     return bench.rewinds[-1][1]
 
 
-def replay(requester, wqes, rewind):
-    """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs)."""
+def replay(requester, wqes, rewind, horizon=None):
+    """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs).
+
+    Below a replay horizon every packet brings a record, and a further Read request is a
+    replay record.
+    """
     psn, wqe_idx, msg_ofs, _ = rewind
     requester.psn = psn
     requester.wqe_idx = wqe_idx
+    queue = requester.bench.iss.queue
+
+    def below(packet):
+        return horizon is not None and 0 < psn_diff(horizon, packet) < (1 << 23)
+
     for op, first, last, slots in wqes:
         if psn_diff(last, psn) > psn_diff(last, first):
             continue
-        if first != psn:
-            # rest of the head message: a Send or Write goes on without a record
-            if op == WQE_READ:
-                requester.bench.iss.queue.append(
-                    {"kind": ISS_READ, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
-                     "slots": slots, "wqe_op": op, "first_psn": psn, "last_psn": last, "done": 1})
+        record = {"qpn": requester.qpn, "wqe_idx": requester.wqe_idx, "slots": slots,
+                  "wqe_op": op, "last_psn": last, "done": 1}
+        if op == WQE_READ:
+            kind = ISS_MESSAGE if first == psn else (ISS_REPLAY if below(psn) else ISS_READ)
+            queue.append(dict(record, kind=kind, first_psn=first if first == psn else psn))
         else:
-            requester.bench.iss.queue.append(
-                {"kind": ISS_MESSAGE, "qpn": requester.qpn, "wqe_idx": requester.wqe_idx,
-                 "slots": slots, "wqe_op": op, "first_psn": first, "last_psn": last, "done": 1})
+            if first == psn:
+                queue.append(dict(record, kind=ISS_MESSAGE, first_psn=first))
+            packet = psn_add(psn, 0 if first != psn else 1)
+            while psn_diff(last, packet) < (1 << 23) and below(packet):
+                queue.append(dict(record, kind=ISS_REPLAY, first_psn=packet, last_psn=packet))
+                packet = psn_add(packet, 1)
         requester.psn = psn_add(last, 1)
         requester.wqe_idx = (requester.wqe_idx + 1) % (1 << 16)
         psn = requester.psn
@@ -1144,6 +1641,686 @@ async def test_nak_rewind(dut):
     assert bench.model.in_use == 0
     assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the truncation"
     assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] + bench.stats["drop_state"] == 2
+    assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
     assert bench.stats["retx"] == retx
     assert not bench.held and len(bench.holds) == 10
+
+
+# -----------------------------------------------------------------------------
+# Error moves, reset, retry counts, RNR and the ACK timer
+# -----------------------------------------------------------------------------
+
+
+def flushed(requester, wqe_idx, status=CST_FLUSHED, syndrome=0):
+    op, _ = requester.wqes[wqe_idx]
+    return {"qpn": requester.qpn, "cqn": requester.cqn, "wqe_idx": wqe_idx, "opcode": op,
+            "status": status, "syndrome": syndrome}
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_error_nak(dut):
+    """A remote access NAK inside a Write: SUCCESS before it, the cause, then FLUSHED."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    qp = Requester(bench, 20, 5, 1000)
+    other = Requester(bench, 21, 6, 50)
+    qp.configure()
+    other.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 2)
+    qp.message(WQE_WRITE, 4)
+    qp.message(WQE_SEND, 1)
+    other.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.timers.get(20) == (TMR_ACK, 14)
+
+    bench.ack.queue.append({"qpn": 20, "psn": 1003, "syndrome": SYN_NAK_ACCESS})
+    await bench.drain(2000)
+    completions = [c for c in bench.model.errors]
+    assert completions == [(20, CST_REMOTE_ACCESS, 1003)]
+    assert bench.err_events == bench.model.errors
+    assert bench.got.get(20, 0) == 3
+    assert bench.credits == 7
+    assert bench.stats["nak_remote_access"] == 1
+    assert 20 in bench.blocked and 20 not in bench.timers
+    assert field_get(bench.contexts[20], STATE) == QPS_ERROR
+
+    # records for the QP in error are dropped, and later WQEs are flushed
+    drops = bench.stats["drop_state"]
+    bench.ack.queue.append({"qpn": 20, "psn": 1006})
+    bench.ack.queue.append({"qpn": 20, "psn": 1006, "syndrome": SYN_NAK_SEQ})
+    await bench.drain(400)
+    assert bench.stats["drop_state"] == drops + 2
+    qp.wqes[3] = (WQE_WRITE, 2)
+    qp.wqe_idx = 4
+    bench.model.completions[20].append(flushed(qp, 3))
+    bench.flush_recs.queue.append({"qpn": 20, "wqe_idx": 3, "slots": 2, "wqe_op": WQE_WRITE})
+    # a flush record of a QP not in error completes nothing
+    bench.flush_recs.queue.append({"qpn": 21, "wqe_idx": 0, "slots": 1, "wqe_op": WQE_SEND})
+    await bench.drain(400)
+    assert bench.got.get(20, 0) == 4 and bench.got.get(21, 0) == 0
+    bench.ack.queue.append({"qpn": 21, "psn": 50})
+    await bench.drain(400)
+    check_all_completed(bench, [qp, other])
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_read_error(dut):
+    """A payload read error on the second of three WQEs, and one for a QP already in error."""
+    bench = Bench(dut, 52)
+    await bench.start()
+    qp = Requester(bench, 22, 7, PSN_MOD - 2)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    qp.message(WQE_WRITE, 3)
+    qp.message(WQE_SEND, 2)
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 22, "psn": PSN_MOD - 2})
+    await bench.drain(400)
+    assert bench.got.get(22, 0) == 1
+
+    bench.rd_err.queue.append({"qpn": 22, "wqe_idx": 1})
+    await bench.drain(2000)
+    assert bench.model.errors == [(22, CST_LOCAL_ACCESS, PSN_MOD - 1)]
+    assert bench.err_events == bench.model.errors
+    assert bench.flushes[-1] == (22, 1, FLUSH_ERROR)
+    bench.rd_err.queue.append({"qpn": 22, "wqe_idx": 2})
+    await bench.drain(400)
+    assert len(bench.err_events) == 1
+    check_all_completed(bench, [qp])
+    assert bench.credits == 6
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_modify_error_during_nak(dut):
+    """A MODIFY to ERROR waits for a sequence NAK's rewind, then flushes with no cause."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    qp = Requester(bench, 24, 8, 3000)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 2)
+    qp.message(WQE_WRITE, 3)
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+
+    bench.hold_delay = (40, 40)
+    bench.ack.queue.append({"qpn": 24, "psn": 3003, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    qp.modify(QPS_ERROR)
+    await bench.drain(2000)
+    assert [o.kind for o in bench.outcomes] == ["rewind", "error"]
+    assert bench.model.errors == [] and bench.err_events == []
+    assert bench.got.get(24, 0) == 3
+    assert [c for c in bench.flushes] == [(24, 1, FLUSH_REWIND), (24, 1, FLUSH_ERROR)]
+    assert bench.credits == 6
+
+    # a second MODIFY to ERROR finds the QP in error and does nothing
+    qp.modify(QPS_ERROR)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and len(bench.flushes) == 2
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_modify_reset(dut):
+    """RESET with outstanding PSNs gives their credits back with no completions."""
+    bench = Bench(dut, 54)
+    await bench.start()
+    qp = Requester(bench, 26, 9, 4000)
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_WRITE, 4)
+    qp.message(WQE_READ, 3)
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 26, "psn": 4001})
+    await bench.drain(400)
+    assert bench.credits == 2
+
+    qp.modify(QPS_RESET)
+    await bench.drain(2000)
+    assert bench.outcomes[-1].kind == "reset"
+    assert bench.credits == 7 and bench.got.get(26, 0) == 0
+    assert bench.model.in_use == 0
+    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the reset"
+
+    # written again, the QP starts a new PSN space
+    qp.psn = 5000
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    await bench.run(20)
+    bench.ack.queue.append({"qpn": 26, "psn": 5000})
+    await bench.drain(400)
+    assert bench.got.get(26, 0) == 1
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_retry_exhaustion(dut):
+    """Sequence NAKs use up the retry count, an ACK of new PSNs reloads it, copies are dropped."""
+    bench = Bench(dut, 55)
+    await bench.start()
+    qp = Requester(bench, 28, 10, 6000)
+    qp.retry_cnt = 2
+    qp.configure()
+    reload = Requester(bench, 29, 11, 100)
+    reload.retry_cnt = 1
+    reload.configure()
+    await bench.run(5)
+    qp.message(WQE_WRITE, 8)
+    reload.message(WQE_WRITE, 8)
+    await bench.drain(400)
+
+    # two rewinds inside the Write, a copy of the second, then no retry left
+    assert (await nak_and_wait(bench, 28, 6001))[0] == 6001
+    set_live_psn(bench, 28, 6008)
+    assert (await nak_and_wait(bench, 28, 6003))[0] == 6003
+    set_live_psn(bench, 28, 6008)
+    assert await nak_and_wait(bench, 28, 6003) is None
+    await nak_and_wait(bench, 28, 6005)
+    await bench.drain(2000)
+    assert bench.model.errors == [(28, CST_RETRY_EXCEEDED, 6005)]
+    assert bench.err_events == bench.model.errors
+    assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] == 1
+    check_all_completed(bench, [qp])
+
+    # one retry: NAK, ACK of new PSNs, NAK again, and the QP stays up
+    assert (await nak_and_wait(bench, 29, 102))[0] == 102
+    set_live_psn(bench, 29, 108)
+    bench.ack.queue.append({"qpn": 29, "psn": 103})
+    await bench.drain(400)
+    assert (await nak_and_wait(bench, 29, 105))[0] == 105
+    set_live_psn(bench, 29, 108)
+    bench.ack.queue.append({"qpn": 29, "psn": 107})
+    await bench.drain(400)
+    assert len(bench.model.errors) == 1
+    check_all_completed(bench, [qp, reload])
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_rnr(dut):
+    """RNR NAK: rewind, block and RNR timer, unblock on the fire, then RNR retries run out."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    qp = Requester(bench, 32, 12, 8000)
+    qp.rnr_retry = 1
+    qp.configure()
+    await bench.run(5)
+    qp.message(WQE_SEND, 1)
+    qp.message(WQE_WRITE, 3)
+    await bench.drain(400)
+
+    rewind = await nak_and_wait(bench, 32, 8002, syndrome=SYN_RNR | 5)
+    assert rewind[0] == 8002 and rewind[3] == 2
+    await bench.drain(400)
+    assert bench.got.get(32, 0) == 1
+    assert bench.stats["nak_rnr"] == 1 and bench.stats["rnr_wait"] == 1
+    assert bench.timers.get(32) == (TMR_RNR, 5) and 32 in bench.blocked
+
+    # a stale ACK fire during the wait changes nothing, the RNR fire unblocks
+    bench.fire(32, TMR_ACK)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and 32 in bench.blocked
+    bench.fire(32, TMR_RNR)
+    await bench.drain(400)
+    assert 32 not in bench.blocked and bench.timers.get(32) == (TMR_ACK, 14)
+
+    # the RNR retry count is spent
+    set_live_psn(bench, 32, 8004)
+    await nak_and_wait(bench, 32, 8002, syndrome=SYN_RNR | 9)
+    await bench.drain(2000)
+    assert bench.model.errors == [(32, CST_RNR_EXCEEDED, 8002)]
+    assert bench.err_events == bench.model.errors
+    check_all_completed(bench, [qp])
+    bench.fire(32, TMR_RNR)
+    await bench.drain(400)
+    assert 32 in bench.blocked
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_timer(dut):
+    """ACK timer arm, re-arm and disarm, a timeout rewind, stale fires and timeouts running out."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    qp = Requester(bench, 34, 13, 9000)
+    qp.timeout = 10
+    qp.configure()
+    short = Requester(bench, 35, 14, 300)
+    short.retry_cnt = 1
+    short.configure()
+    await bench.run(5)
+
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.timer_cmds == [(34, TMR_ACK, 10)]
+    qp.message(WQE_SEND, 2)
+    await bench.drain(400)
+    assert len(bench.timer_cmds) == 1
+    bench.ack.queue.append({"qpn": 34, "psn": 9000})
+    await bench.drain(400)
+    assert bench.timer_cmds[-1] == (34, TMR_ACK, 10) and len(bench.timer_cmds) == 2
+    bench.ack.queue.append({"qpn": 34, "psn": 9002})
+    await bench.drain(400)
+    assert bench.timer_cmds[-1] == (34, TMR_DISARM, 0)
+
+    # a stale fire with nothing outstanding is dropped
+    bench.fire(34, TMR_ACK)
+    await bench.drain(400)
+    assert bench.outcomes[-1].kind == "drop" and bench.stats["timeout"] == 0
+
+    # a timeout goes back to the oldest unacknowledged PSN
+    first = qp.psn
+    plan = [(WQE_SEND, 3), (WQE_WRITE, 2)]
+    wqes = []
+    for op, packets in plan:
+        start = qp.psn
+        qp.message(op, packets)
+        wqes.append((op, start, psn_add(start, packets - 1), bench.iss.queue[-1]["slots"]))
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 34, "psn": first})
+    await bench.drain(400)
+    bench.fire(34, TMR_ACK)
+    await bench.drain(2000)
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.psn == first + 1 and outcome.timeout
+    assert bench.stats["timeout"] == 1 and bench.stats["retx"] == 4
+    replay(qp, wqes, bench.rewinds[-1][1], horizon=outcome.horizon)
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 34, "psn": psn_add(qp.psn, -1)})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+
+    # timeouts with one retry: a rewind, then the error
+    short.message(WQE_SEND, 2)
+    await bench.drain(400)
+    bench.fire(35, TMR_ACK)
+    await bench.drain(2000)
+    replay(short, [(WQE_SEND, 300, 301, 1)], bench.rewinds[-1][1],
+           horizon=bench.outcomes[-1].horizon)
+    await bench.drain(400)
+    bench.fire(35, TMR_ACK)
+    await bench.drain(2000)
+    assert bench.model.errors == [(35, CST_RETRY_EXCEEDED, 300)]
+    assert bench.err_events == bench.model.errors
+    assert bench.stats["timeout"] == 3
+    check_all_completed(bench, [short])
+
+
+# -----------------------------------------------------------------------------
+# Read limit
+# -----------------------------------------------------------------------------
+
+
+def gate_clears(bench, qpn):
+    return sum(1 for b in bench.blocks if b == (qpn, 0, 1))
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_read_limit(dut):
+    """Read requests counted per QP: the gate opens below max_rd, on issue or on the last response."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    qp = Requester(bench, 40, 15, 100)
+    qp.max_rd = 2
+    qp.configure()
+    await bench.run(5)
+
+    qp.message(WQE_READ, 2)
+    await bench.drain(400)
+    assert gate_clears(bench, 40) == 1
+    qp.message(WQE_READ, 3, requests=2)
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert gate_clears(bench, 40) == 1, "gate opened at the limit"
+
+    responses = [(100, 1), (101, 1), (102, 1), (103, 2), (104, 3)]
+    for psn, clears in responses:
+        bench.ack.queue.append({"qpn": 40, "psn": psn, "is_rd_rsp": 1})
+        await bench.drain(400)
+        assert gate_clears(bench, 40) == clears, f"after the response at {psn}"
+    assert bench.got.get(40, 0) == 2
+    bench.ack.queue.append({"qpn": 40, "psn": 105})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert int(dut.free_len.value) == int(dut.fresh.value)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_split_read_rewind(dut):
+    """A sequence NAK inside the second request of a split Read, then the Read completes once."""
+    bench = Bench(dut, 62)
+    await bench.start()
+    qp = Requester(bench, 42, 16, PSN_MOD - 3)
+    qp.configure()
+    await bench.run(5)
+    first = qp.psn
+    qp.message(WQE_READ, 6, requests=3)
+    records = [r for r in bench.iss.queue if r["qpn"] == 42]
+    qp.message(WQE_SEND, 1)
+    await bench.drain(400)
+    assert bench.model.in_use == 4
+
+    # responses up to the middle of the second request, then a NAK two further on
+    second = records[1]["first_psn"]
+    psn = first
+    while psn != psn_add(second, 1):
+        bench.ack.queue.append({"qpn": 42, "psn": psn, "is_rd_rsp": 1})
+        psn = psn_add(psn, 1)
+    await bench.drain(400)
+    rewind = await nak_and_wait(bench, 42, psn_add(second, 1))
+    assert rewind[0] == psn_add(second, 1) and rewind[1] == 0
+    assert rewind[2] == psn_diff(rewind[0], first) * 256
+    await bench.drain(400)
+
+    # the segmenter asks for the rest in one request, and the Send follows
+    qp.psn = rewind[0]
+    last = psn_add(first, 5)
+    bench.iss.queue.append({"kind": ISS_READ, "qpn": 42, "wqe_idx": 0, "slots": records[0]["slots"],
+                            "wqe_op": WQE_READ, "first_psn": qp.psn, "last_psn": last, "done": 1})
+    bench.iss.queue.append({"kind": ISS_MESSAGE, "qpn": 42, "wqe_idx": 1,
+                            "slots": qp.wqes[1][1], "wqe_op": WQE_SEND,
+                            "first_psn": psn_add(last, 1), "last_psn": psn_add(last, 1),
+                            "done": 1})
+    await bench.drain(400)
+    psn = rewind[0]
+    while psn != psn_add(last, 1):
+        bench.ack.queue.append({"qpn": 42, "psn": psn, "is_rd_rsp": 1})
+        psn = psn_add(psn, 1)
+    bench.ack.queue.append({"qpn": 42, "psn": psn})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert bench.model.in_use == 0
+    assert int(dut.free_len.value) == int(dut.fresh.value)
+
+
+# -----------------------------------------------------------------------------
+# Errors and resets under traffic
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_random_errors(dut):
+    """Read errors, MODIFY to ERROR and to RESET on random QPs while the others run."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 8, (qpn * 0x3001 + 0xFFFF80) % PSN_MOD)
+                  for qpn in (2, 3, 5, 8, 13, 21, 34, 55)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    for requester in requesters:
+        random_messages(requester, 25, 6)
+    peer = Peer(bench, requesters, swap_rate=0.0)
+    bench.cmpl_ready_rate = 0.8
+    rng = bench.rng
+    reset = set()
+    struck = set()
+    for cycle in range(6000):
+        if cycle % 400 == 200 and len(struck) < 6:
+            victim = rng.choice([r for r in requesters if r.qpn not in struck])
+            struck.add(victim.qpn)
+            peer.requesters.pop(victim.qpn)
+            # the QP stops issuing: records not yet presented are never sent
+            bench.iss.queue = deque(r for r in bench.iss.queue if r["qpn"] != victim.qpn)
+            kind = rng.choice(("rd_err", "error", "reset"))
+            if kind == "rd_err":
+                bench.rd_err.queue.append(
+                    {"qpn": victim.qpn, "wqe_idx": rng.choice(list(victim.wqes))})
+            elif kind == "error":
+                victim.modify(QPS_ERROR)
+            else:
+                victim.modify(QPS_RESET)
+                reset.add(victim.qpn)
+            dut._log.info("cycle %d: %s on QP %d", cycle, kind, victim.qpn)
+        if cycle % 97 == 50:
+            bench.fire(rng.choice(requesters).qpn, TMR_RNR)
+        peer.tick()
+        await bench.run(1)
+    await settle(bench, peer)
+    live = [r for r in requesters if r.qpn not in reset]
+    check_all_completed(bench, live)
+    errors = [e for e in bench.model.errors]
+    assert bench.err_events == errors
+    dut._log.info("outcomes %s, errors %s", [o.kind for o in bench.outcomes], errors)
+    assert int(dut.free_len.value) == int(dut.fresh.value), "tracking entries lost"
+
+
+# -----------------------------------------------------------------------------
+# Go-back-N under traffic
+# -----------------------------------------------------------------------------
+
+
+class RewindPeer:
+    """In-order responder for Sends and Writes that loses packets, answers RNR and times out.
+
+    After each rewind the segmenter model sends the issue records again from the rewind PSN,
+    with a replay record per packet below the horizon.
+    """
+
+    def __init__(self, bench, requesters, faults=6, lose_rate=0.0):
+        self.bench = bench
+        self.rng = bench.rng
+        self.requesters = {r.qpn: r for r in requesters}
+        self.sent = {r.qpn: r.psn for r in requesters}
+        self.acked = {r.qpn: r.psn for r in requesters}
+        self.faults = {r.qpn: faults for r in requesters}
+        self.waiting = set()
+        self.lose_rate = lose_rate
+        self.plans = {r.qpn: [] for r in requesters}
+        bench.on_issue = self.issued
+        bench.on_outcome = self.rewound
+
+    def message(self, requester, op, packets):
+        first = requester.psn
+        requester.message(op, packets)
+        self.plans[requester.qpn].append(
+            (op, first, psn_add(first, packets - 1), self.bench.iss.queue[-1]["slots"]))
+
+    def issued(self, record):
+        qpn = record["qpn"]
+        if qpn in self.sent and record["kind"] != ISS_HOLD_ACK:
+            self.sent[qpn] = psn_add(record["last_psn"], 1)
+
+    def rewound(self, outcome):
+        qpn = outcome.qpn
+        if outcome.kind != "rewind" or qpn not in self.sent:
+            return
+        requester = self.requesters[qpn]
+        self.sent[qpn] = outcome.psn
+        if outcome.kept:
+            # the rest of the message goes out again, with records only below a horizon
+            for _, first, last, _ in self.plans[qpn]:
+                if psn_diff(outcome.psn, first) <= psn_diff(last, first):
+                    self.sent[qpn] = psn_add(last, 1)
+        end = requester.psn
+        replay(requester, self.plans[qpn], (outcome.psn, outcome.wqe_idx, outcome.msg_ofs, 0),
+               horizon=outcome.horizon if outcome.replay else None)
+        assert requester.psn == end
+        if outcome.rnr_code is not None:
+            self.waiting.add(qpn)
+        # a Read repeated from the rewind PSN is answered again from there
+        if self.read_at(qpn, outcome.psn) and psn_diff(self.acked[qpn], outcome.psn) < (1 << 23):
+            self.acked[qpn] = outcome.psn
+
+    def read_at(self, qpn, psn):
+        for op, first, last, _ in self.plans[qpn]:
+            if psn_diff(psn, first) <= psn_diff(last, first):
+                return op == WQE_READ
+        return False
+
+    def tick(self):
+        bench = self.bench
+        rng = self.rng
+        if len(bench.ack.queue) > 2 or bench.expected or rng.random() >= 0.3:
+            return
+        qpn = rng.choice(list(self.sent))
+        if qpn in self.waiting:
+            if rng.random() < 0.1:
+                self.waiting.discard(qpn)
+                bench.fire(qpn, TMR_RNR)
+            return
+        sent, acked = self.sent[qpn], self.acked[qpn]
+        ahead = psn_diff(sent, acked)
+        if ahead == 0 or ahead >= (1 << 23):
+            # packets sent again below the responder's PSN bring its newest ACK once more
+            if bench.model.qps[qpn].una != acked and rng.random() < 0.2:
+                bench.ack.queue.append({"qpn": qpn, "psn": psn_add(acked, -1)})
+            return
+        if self.faults[qpn] and rng.random() < 0.25:
+            self.faults[qpn] -= 1
+            kind = rng.choice(("seq", "rnr", "timeout"))
+            if kind == "seq":
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "syndrome": SYN_NAK_SEQ})
+            elif kind == "rnr":
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "syndrome": SYN_RNR | 3})
+            else:
+                bench.fire(qpn, TMR_ACK)
+            return
+        if self.read_at(qpn, acked):
+            # one response per PSN, now and then lost on the way
+            if rng.random() >= self.lose_rate:
+                bench.ack.queue.append({"qpn": qpn, "psn": acked, "is_rd_rsp": 1,
+                                        "bth_opcode": 0x0D})
+            self.acked[qpn] = psn_add(acked, 1)
+            return
+        psn = acked
+        while psn_diff(sent, psn) > 1 and not self.read_at(qpn, psn_add(psn, 1)) \
+                and rng.random() < 0.7:
+            psn = psn_add(psn, 1)
+        bench.ack.queue.append({"qpn": qpn, "psn": psn})
+        self.acked[qpn] = psn_add(psn, 1)
+
+    def settled(self):
+        return all(self.acked[q] == r.psn == self.bench.model.qps[q].una
+                   for q, r in self.requesters.items())
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_random_go_back_n(dut):
+    """Sequence NAKs, RNR NAKs and timeouts with replays on six QPs under coalesced ACKs."""
+    bench = Bench(dut, 72)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 16, (qpn * 0x1F00F + 0xFFFFF0) % PSN_MOD)
+                  for qpn in (1, 4, 9, 16, 25, 36)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    peer = RewindPeer(bench, requesters)
+    for _ in range(30):
+        for requester in requesters:
+            peer.message(requester, bench.rng.choice((WQE_SEND, WQE_WRITE)), bench.rng.randint(1, 5))
+    bench.cmpl_ready_rate = 0.8
+    for cycle in range(30000):
+        if peer.settled() and bench.quiet():
+            break
+        peer.tick()
+        # a QP left with nothing to answer times out
+        if cycle % 500 == 499:
+            for qpn in peer.requesters:
+                qp = bench.model.qps[qpn]
+                if qp.messages and not qp.rnr_wait and peer.sent[qpn] == peer.acked[qpn]:
+                    bench.fire(qpn, TMR_ACK)
+        await bench.run(1)
+    assert peer.settled(), "the peer did not see every PSN"
+    await bench.drain()
+    check_all_completed(bench, requesters)
+    kinds = [o.kind for o in bench.outcomes]
+    dut._log.info("%d rewinds, %d drops, stats %s", kinds.count("rewind"), kinds.count("drop"),
+                  {k: v for k, v in bench.stats.items() if v and k != "retx"})
+    assert kinds.count("rewind") > 2 and "error" not in kinds
+    assert bench.stats["nak_seq"] and bench.stats["nak_rnr"] and bench.stats["timeout"]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_random_lost_responses(dut):
+    """Reads among Sends and Writes with lost responses: implied sequence errors and replays."""
+    bench = Bench(dut, 73)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 16, (qpn * 0x2F00F + 0xFFFFE0) % PSN_MOD)
+                  for qpn in (6, 7, 11, 19)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(20)
+    peer = RewindPeer(bench, requesters, faults=2, lose_rate=0.1)
+    for _ in range(25):
+        for requester in requesters:
+            op = bench.rng.choice((WQE_SEND, WQE_WRITE, WQE_READ))
+            peer.message(requester, op, bench.rng.randint(1, 4))
+    for cycle in range(40000):
+        if peer.settled() and bench.quiet():
+            break
+        peer.tick()
+        if cycle % 500 == 499:
+            for qpn in peer.requesters:
+                qp = bench.model.qps[qpn]
+                if qp.messages and not qp.rnr_wait and peer.sent[qpn] == peer.acked[qpn]:
+                    bench.fire(qpn, TMR_ACK)
+        await bench.run(1)
+    assert peer.settled(), "the peer did not see every PSN"
+    await bench.drain()
+    check_all_completed(bench, requesters)
+    implied = [o for o in bench.outcomes if o.kind == "rewind" and o.implied]
+    dut._log.info("%d rewinds, %d implied, stats %s", len(bench.outcomes), len(implied),
+                  {k: v for k, v in bench.stats.items() if v and k != "retx"})
+    assert implied, "no lost response raised an implied sequence error"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_replay_rules(dut):
+    """Window to the horizon, acknowledgements cut at the live PSN and a rewind during a replay."""
+    bench = Bench(dut, 63)
+    await bench.start()
+    qp = Requester(bench, 44, 17, 200)
+    qp.configure()
+    await bench.run(5)
+    wqes = []
+    for op, packets in ((WQE_SEND, 2), (WQE_WRITE, 3), (WQE_SEND, 1)):
+        first = qp.psn
+        qp.message(op, packets)
+        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    await bench.drain(400)
+
+    # a timeout goes back to 200 and replays up to the live PSN 206
+    bench.fire(44, TMR_ACK)
+    await bench.drain(400)
+    outcome = bench.outcomes[-1]
+    assert outcome.kind == "rewind" and outcome.psn == 200 and outcome.horizon == 206
+    assert bench.timers.get(44) is None
+
+    # nothing is sent again yet: an ACK inside the old range acknowledges nothing
+    drops = bench.stats["drop_window"]
+    bench.ack.queue.append({"qpn": 44, "psn": 203})
+    await bench.drain(400)
+    assert bench.got.get(44, 0) == 0 and bench.stats["drop_window"] == drops
+
+    # the first Send again, then an old coalesced ACK that is cut back to it
+    bench.iss.queue.extend([
+        {"kind": ISS_MESSAGE, "qpn": 44, "wqe_idx": 0, "slots": wqes[0][3], "wqe_op": WQE_SEND,
+         "first_psn": 200, "last_psn": 201, "done": 1},
+        {"kind": ISS_REPLAY, "qpn": 44, "wqe_idx": 0, "slots": wqes[0][3], "wqe_op": WQE_SEND,
+         "first_psn": 201, "last_psn": 201, "done": 1}])
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 44, "psn": 204})
+    await bench.drain(400)
+    assert bench.got.get(44, 0) == 1 and bench.model.qps[44].una == 202
+
+    # the Write again up to 203, and a sequence NAK at 203 keeps the replay and its horizon
+    bench.iss.queue.extend([
+        {"kind": ISS_MESSAGE, "qpn": 44, "wqe_idx": 1, "slots": wqes[1][3], "wqe_op": WQE_WRITE,
+         "first_psn": 202, "last_psn": 204, "done": 1},
+        {"kind": ISS_REPLAY, "qpn": 44, "wqe_idx": 1, "slots": wqes[1][3], "wqe_op": WQE_WRITE,
+         "first_psn": 203, "last_psn": 203, "done": 1}])
+    await bench.drain(400)
+    rewind = await nak_and_wait(bench, 44, 203)
+    assert rewind[0] == 203
+    outcome = bench.outcomes[-1]
+    assert outcome.replay and outcome.horizon == 206
+
+    # the rest again, and the last ACK ends the replay at the horizon
+    replay(qp, wqes, rewind, horizon=206)
+    await bench.drain(400)
+    bench.ack.queue.append({"qpn": 44, "psn": 205})
+    await bench.drain(400)
+    check_all_completed(bench, [qp])
+    assert not bench.model.qps[44].replay
