@@ -16,12 +16,13 @@ module lyr_rec_demux
     input  logic             rec_tvalid,
     output logic             rec_tready,
 
-    output logic       ack_valid,
-    output ack_rec_t   ack,
-    input  logic       ack_ready,
-    output logic       build_valid,
-    output build_cmd_t build,
-    input  logic       build_ready,
+    output logic             ack_valid,
+    output ack_rec_t         ack,
+    input  logic             ack_ready,
+    output logic             build_valid,
+    output build_cmd_t       build,
+    input  logic             build_ready,
+    input  logic       [6:0] rsp_free,
 
     output logic ev_rec_drop
 );
@@ -64,14 +65,53 @@ module lyr_rec_demux
   // reserved bytes and the QP number above bit 9 are ignored
   assign rec_in_unused        = ^{rec_in.rsvd0, rec_in.rsvd1, rec_in.rsvd_p, rec_in.qpn[15:QPN_W]};
 
+  // ===========================================================================
+  // Response queue room
+  // ===========================================================================
+
+  // A build command is taken only while the response queue has room for it and
+  // for every command already held here. The room flag is computed a cycle
+  // early from the queue's free count less the command written to it, which
+  // can only understate the room because a queue read adds to it.
+  localparam int HELD_W = 2;
+
+  logic              in_is_build;
+  logic              in_allowed;
+  logic              skid_ready;
+  logic              in_fire;
+  logic              build_fire;
+  logic [HELD_W-1:0] held_builds;
+  logic [HELD_W-1:0] held_builds_next;
+  logic              room;
+  logic              room_next;
+
+  assign in_is_build = (fields_in.rtype == REC_BUILD_ACK) || (fields_in.rtype == REC_BUILD_RD);
+  assign in_allowed = room || !in_is_build;
+  assign rec_tready = skid_ready && in_allowed;
+  assign in_fire = rec_tvalid && rec_tready;
+  assign build_fire = build_valid && build_ready;
+
+  assign held_builds_next = held_builds + HELD_W'(in_fire && in_is_build) - HELD_W'(build_fire);
+  assign room_next = {1'b0, rsp_free} > ({1'b0, 7'(build_fire)} + 8'(held_builds_next));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_builds <= '0;
+      room        <= 1'b0;
+    end else begin
+      held_builds <= held_builds_next;
+      room        <= room_next;
+    end
+  end
+
   lyr_skid #(
       .T(rec_fields_t)
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rec_tvalid),
+      .in_valid (rec_tvalid && in_allowed),
       .in_data  (fields_in),
-      .in_ready (rec_tready),
+      .in_ready (skid_ready),
       .out_valid(held_valid),
       .out_data (held),
       .out_ready(held_ready)
@@ -148,6 +188,12 @@ module lyr_rec_demux
   a_build_held :
   assert property (build_valid && !build_ready |=> build_valid)
   else $error("lyr_rec_demux: build command dropped while waiting");
+  a_build_room :
+  assert property (rsp_free >= 7'(held_builds))
+  else $error("lyr_rec_demux: more build commands held than the response queue takes");
+  a_held_builds :
+  assert property (held_builds <= 2'd2)
+  else $error("lyr_rec_demux: more build commands held than the buffer takes");
   a_build_stable :
   assert property (build_valid && !build_ready |=> $stable(build))
   else $error("lyr_rec_demux: build command changed while waiting");

@@ -621,6 +621,7 @@ module lyr_rnic_tx
       .build_valid(build_valid),
       .build      (build),
       .build_ready(build_ready),
+      .rsp_free   (rsp_free),
       .ev_rec_drop(ev_rec_drop)
   );
 
