@@ -120,6 +120,7 @@ module lyr_sched
   logic [NUM_QP-1:0] ack_pending  [HOLD_OWNERS];
   logic [NUM_QP-1:0] blocked_regs;
   logic [NUM_QP-1:0] blocked_rtx;
+  logic [NUM_QP-1:0] read_gated;
   logic [NUM_QP-1:0] spent;
   logic [NUM_QP-1:0] fetch_needed;
 
@@ -140,7 +141,7 @@ module lyr_sched
   end
 
   // Busy QPs stay in the round, so a heavy QP in the pipeline keeps it open.
-  assign in_round    = has_work & ~held_any & ~blocked_regs & ~blocked_rtx;
+  assign in_round    = has_work & ~held_any & ~blocked_regs & ~blocked_rtx & ~read_gated;
   assign eligible    = in_round & ~busy & ~spent;
   assign ack_request = ack_any & ~busy;
   assign round_end   = |spent && !(|(in_round & ~spent));
@@ -321,7 +322,8 @@ module lyr_sched
 
   // a hold or block arriving in this very cycle is not in the bitmaps yet
   always_comb begin
-    stop_now = block_valid && block_set && is_send_pick(block_qpn);
+    stop_now = block_valid && block_set && !block_read && is_send_pick(block_qpn);
+    stop_now |= read_gate_valid && is_send_pick(read_gate_qpn);
     stop_now |= sched_cfg_valid && sched_cfg.blocked && is_send_pick(sched_cfg.qpn);
     for (int owner = 0; owner < HOLD_OWNERS; owner++) begin
       stop_now |= hold_valid[owner] && hold[owner].set && is_send_pick(hold[owner].qpn);
@@ -455,13 +457,16 @@ module lyr_sched
   // ===========================================================================
 
   // Later statements win where two updates meet on one bit. A weight write
-  // clears has-work because the ring was just reset and its slots dropped.
+  // clears has-work because the ring was just reset and its slots dropped. A
+  // gate set wins over a clear in the same cycle, because the clear answers an
+  // earlier Read and the new one has not been seen by the retransmit unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       has_work     <= '0;
       busy         <= '0;
       blocked_regs <= '0;
       blocked_rtx  <= '0;
+      read_gated   <= '0;
       spent        <= '0;
       fetch_needed <= '0;
       for (int owner = 0; owner < HOLD_OWNERS; owner++) begin
@@ -477,7 +482,9 @@ module lyr_sched
       if (work_upd_valid && work_upd.clear_busy) busy[work_upd.qpn] <= 1'b0;
 
       if (sched_cfg_valid) blocked_regs[sched_cfg.qpn] <= sched_cfg.blocked;
-      if (block_valid) blocked_rtx[block_qpn] <= block_set;
+      if (block_valid && !block_read) blocked_rtx[block_qpn] <= block_set;
+      if (block_valid && block_read && !block_set) read_gated[block_qpn] <= 1'b0;
+      if (read_gate_valid) read_gated[read_gate_qpn] <= 1'b1;
 
       if (round_end) spent <= '0;
       else if (wb_spent) spent[wb_qpn] <= 1'b1;
@@ -504,17 +511,19 @@ module lyr_sched
 
   assign unused_glb_cfg = ^{glb_cfg.src_mac, glb_cfg.ttl, glb_cfg.prescale};
 
-  // Enable has no wake input, so eligible QPs keep the clock on while it is low.
-  assign active = ((|eligible || send_pick_valid) && free_count != '0) || |fetch_needed
+  logic enable_seen;
+
+  // Enable has no wake input of its own. A change against the last value seen
+  // keeps the clock running until the new value is captured.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enable_seen <= 1'b0;
+    else enable_seen <= glb_cfg.enable;
+  end
+
+  assign active = ((|eligible || send_pick_valid) && free_count != '0 && glb_cfg.enable)
+      || (glb_cfg.enable != enable_seen) || |fetch_needed
       || fetch_pick_valid || |ack_request || ack_pick_valid || round_end || lookup_valid || wb_valid
       || cfg_pending || cred_pending || cred_rsp_valid || regs_hold_ack_valid || grant_valid;
-
-  // ===========================================================================
-  // Read limit gate
-  // ===========================================================================
-
-  logic unused_read_gate;
-  assign unused_read_gate = ^{read_gate_valid, read_gate_qpn, block_read};
 
   // ===========================================================================
   // Assertions
@@ -541,7 +550,7 @@ module lyr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
                    grant_packet |-> !busy[send_pick_qpn] && !held_any[send_pick_qpn]
                    && !blocked_regs[send_pick_qpn] && !blocked_rtx[send_pick_qpn]
-                   && !spent[send_pick_qpn] && has_work[send_pick_qpn])
+                   && !read_gated[send_pick_qpn] && !spent[send_pick_qpn] && has_work[send_pick_qpn])
   else $error("lyr_sched: grant of a QP that is not eligible");
   a_grant_credit :
   assert property (@(posedge clk) disable iff (!rst_n) grant_packet |-> free_count != '0)
@@ -596,6 +605,10 @@ module lyr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
                    lookup_valid && wrr_we |-> lookup_qpn != wrr_waddr)
   else $error("lyr_sched: weight read and write of one QP in one cycle");
+  a_gate_clear_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   block_valid && block_read && !block_set |-> read_gated[block_qpn])
+  else $error("lyr_sched: Read limit gate cleared while not set");
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active |-> !grant_packet && !lookup_valid && !wrr_we)

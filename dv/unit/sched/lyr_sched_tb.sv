@@ -48,6 +48,10 @@ module lyr_sched_tb
     input logic             block_valid,
     input logic [QPN_W-1:0] block_qpn,
     input logic             block_set,
+    input logic             block_read,
+
+    input logic             read_gate_valid,
+    input logic [QPN_W-1:0] read_gate_qpn,
 
     input  logic              credit_ret_valid,
     input  logic [CRED_W-1:0] credit_ret,
@@ -120,6 +124,9 @@ module lyr_sched_tb
       .block_valid        (block_valid),
       .block_qpn          (block_qpn),
       .block_set          (block_set),
+      .block_read         (block_read),
+      .read_gate_valid    (read_gate_valid),
+      .read_gate_qpn      (read_gate_qpn),
       .credit_ret_valid   (credit_ret_valid),
       .credit_ret         (credit_ret),
       .cred_req_valid     (cred_req_valid),

@@ -127,6 +127,7 @@ class QpState:
         self.outstanding = False
         self.blocked_regs = False
         self.blocked_rtx = False
+        self.gated = False
         self.block_slip = 0
         self.hold = {RTX: None, REGS: None}  # None, "waiting" or "acked"
         self.hold_slip = {RTX: 0, REGS: 0}
@@ -155,10 +156,12 @@ class SchedEnv:
             RTX: Channel(dut, "hold_rtx_valid", {"qpn": "hold_rtx_qpn", "set": "hold_rtx_set"}),
             REGS: Channel(dut, "hold_regs_valid", {"qpn": "hold_regs_qpn", "set": "hold_regs_set"}),
         }
-        self.block = Channel(dut, "block_valid", {"qpn": "block_qpn", "set": "block_set"})
+        self.block = Channel(dut, "block_valid", {"qpn": "block_qpn", "set": "block_set", "read": "block_read"})
+        self.read_gate = Channel(dut, "read_gate_valid", {"qpn": "read_gate_qpn"})
         self.credit_ret = Channel(dut, "credit_ret_valid", {"value": "credit_ret"})
         self.cred_req = Channel(dut, "cred_req_valid", {"want": "cred_want"})
-        self.channels = [self.cfg, self.fetch_need, self.work, self.checkin, self.block, self.credit_ret, self.cred_req]
+        self.channels = [self.cfg, self.fetch_need, self.work, self.checkin, self.block, self.read_gate,
+                         self.credit_ret, self.cred_req]
         self.channels += list(self.holds.values())
 
         self.grant_ready = lambda cycle: True
@@ -278,7 +281,13 @@ class SchedEnv:
         self.holds[owner].push(self.cycle if at is None else at, qpn=qpn, set=int(set_hold))
 
     def set_block(self, qpn, blocked, at=None):
-        self.block.push(self.cycle if at is None else at, qpn=qpn, set=int(blocked))
+        self.block.push(self.cycle if at is None else at, qpn=qpn, set=int(blocked), read=0)
+
+    def gate(self, qpn, at=None):
+        self.read_gate.push(self.cycle if at is None else at, qpn=qpn)
+
+    def clear_gate(self, qpn, at=None):
+        self.block.push(self.cycle if at is None else at, qpn=qpn, set=0, read=1)
 
     def return_credits(self, count, at=None):
         self.credit_ret.push(self.cycle if at is None else at, value=count)
@@ -316,16 +325,22 @@ class SchedEnv:
         if values is not None:
             self.qps[values["qpn"]].outstanding = False
 
-        for channel, field in ((self.cfg, "blocked"), (self.block, "set")):
+        # a gate clear goes first: a gate set in the same cycle wins, as in the design
+        for channel in (self.cfg, self.block, self.read_gate):
             values = driven[id(channel)]
             if values is None:
                 continue
             qp = self.qps[values["qpn"]]
-            was_blocked = qp.blocked_regs or qp.blocked_rtx
+            was_blocked = qp.blocked_regs or qp.blocked_rtx or qp.gated
             if channel is self.cfg:
                 qp.blocked_regs = bool(values["blocked"])
                 if values["weight_wr"]:
                     qp.has_work = False
+            elif channel is self.read_gate:
+                qp.gated = True
+            elif values["read"]:
+                assert qp.gated, f"cycle {cycle} QP {values['qpn']}: test clears a gate that is not set"
+                qp.gated = False
             else:
                 qp.blocked_rtx = bool(values["set"])
             if not was_blocked:
@@ -383,7 +398,7 @@ class SchedEnv:
             if state == "waiting":
                 qp.hold_slip[owner] += 1
                 assert qp.hold_slip[owner] <= 1, f"{where}: second grant after the {OWNER_NAMES[owner]} hold"
-        if qp.blocked_regs or qp.blocked_rtx:
+        if qp.blocked_regs or qp.blocked_rtx or qp.gated:
             qp.block_slip += 1
             assert qp.block_slip <= 1, f"{where}: granted while blocked"
         self.grants.append((cycle, qpn))
@@ -846,4 +861,169 @@ async def test_idle_and_reset(dut):
     await env.until(lambda: env.qps[qpns[1]].wqes == 0, 200, "grants after reset")
     assert env.packet_grants == 3 and not env.hold_acks
     await env.settle()
+    env.check_credits()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_read_gate(dut):
+    """A Read limit gate stops a QP like a block until the retransmit unit clears it."""
+    env = await make_env(dut, 20)
+    env.credit_delay = 20
+    busy = 6
+    env.busy_delay = lambda qpn: busy
+    env.grant_ready = lambda cycle: env.rng.random() < 0.8
+    qpns = spread_qpns(env.rng, 8)
+    await bring_up(env, {qpn: 4 for qpn in qpns})
+    dut.enable.value = 1
+
+    def grants_of(qpn, since):
+        return sum(1 for _, granted in env.grants[since:] if granted == qpn)
+
+    async def gate_after_grant(qpn, offset):
+        armed = {}
+
+        def arm(cycle, granted):
+            if granted == qpn and not armed:
+                armed["at"] = cycle + offset
+                env.gate(qpn, at=armed["at"])
+
+        env.on_grant = arm
+        await env.until(lambda: env.qps[qpn].gated, 400, "gate set")
+        env.on_grant = None
+
+    async def expect_stopped(qpn, cycles=60):
+        since = len(env.grants)
+        await env.cycles(cycles)
+        assert grants_of(qpn, since) == 0, f"QP {qpn} granted while stopped"
+        assert len(env.grants) > since, "other QPs stopped too"
+
+    async def expect_resumed(qpn):
+        since = len(env.grants)
+        await env.until(lambda: grants_of(qpn, since) > 0, 300, f"grants of QP {qpn} to resume")
+
+    # set at every offset inside the grant's busy time, then clear
+    for offset in range(busy + 1):
+        qpn = env.rng.choice(qpns)
+        await gate_after_grant(qpn, offset)
+        await expect_stopped(qpn)
+        env.clear_gate(qpn)
+        await expect_resumed(qpn)
+
+    # set in the cycles after check-in, across the grant decision
+    slipped = []
+    for offset in range(busy + 1, busy + 8):
+        qpn = env.rng.choice(qpns)
+        await gate_after_grant(qpn, offset)
+        slipped.append(env.qps[qpn].block_slip)
+        await env.cycles(10)
+        await expect_stopped(qpn)
+        env.clear_gate(qpn)
+        await expect_resumed(qpn)
+    dut._log.info("gate after check-in: grant let through at offsets %s", slipped)
+
+    # gate and hold set in one cycle, hold released first
+    qpn = qpns[0]
+    armed = {}
+
+    def arm_both(cycle, granted):
+        if granted == qpn and not armed:
+            armed["at"] = cycle + 2
+            env.gate(qpn, at=armed["at"])
+            env.hold(RTX, qpn, True, at=armed["at"])
+
+    env.on_grant = arm_both
+    await env.until(lambda: env.qps[qpn].hold[RTX] == "acked", 400, "hold acknowledgement")
+    env.on_grant = None
+    assert env.qps[qpn].gated
+    env.hold(RTX, qpn, False)
+    await expect_stopped(qpn)
+    env.clear_gate(qpn)
+    await expect_resumed(qpn)
+
+    # gate clear in the cycle of a hold set and a register block
+    qpn = qpns[2]
+    await gate_after_grant(qpn, 2)
+    await env.cycles(20)
+    env.clear_gate(qpn)
+    env.hold(RTX, qpn, True)
+    env.cfg.push(env.cycle, qpn=qpns[3], weight=3, weight_wr=0, blocked=1)
+    await env.until(lambda: env.qps[qpn].hold[RTX] == "acked", 200, "hold acknowledgement")
+    await expect_stopped(qpn)
+    env.hold(RTX, qpn, False)
+    env.cfg.push(env.cycle, qpn=qpns[3], weight=3, weight_wr=0, blocked=0)
+    await expect_resumed(qpn)
+    await expect_resumed(qpns[3])
+
+    # gate set in the cycle of a block clear, and block set with the gate set
+    qpn = qpns[4]
+    env.set_block(qpn, True)
+    await env.cycles(20)
+    await env.until(lambda: not env.qps[qpn].outstanding, 100, "last check-in")
+    env.set_block(qpn, False)
+    env.gate(qpn)
+    await expect_stopped(qpn)
+    env.set_block(qpn, True)
+    await env.cycles(2)
+    env.clear_gate(qpn)
+    await expect_stopped(qpn)
+    env.set_block(qpn, False)
+    await expect_resumed(qpn)
+
+    # set and clear of one QP in one cycle: the set wins
+    qpn = qpns[5]
+    await gate_after_grant(qpn, 3)
+    await env.cycles(20)
+    env.clear_gate(qpn)
+    env.gate(qpn)
+    await expect_stopped(qpn)
+    assert env.qps[qpn].gated
+    env.clear_gate(qpn)
+    await expect_resumed(qpn)
+
+    await env.drain(qpns)
+    env.check_credits()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_enable_idle(dut):
+    """With ENABLE low the scheduler is idle although QPs are eligible, and it wakes when set."""
+    env = await make_env(dut, 21)
+    env.credit_delay = 20
+    env.busy_delay = lambda qpn: env.rng.randint(2, 8)
+    qpns = spread_qpns(env.rng, 8)
+    await bring_up(env, {qpn: 4 for qpn in qpns})
+
+    async def expect_idle(cycles):
+        start = env.cycle
+        await env.cycles(cycles)
+        assert not any(env.active_history.get(cycle, 0) for cycle in range(start, env.cycle)), (
+            "active with ENABLE low"
+        )
+        assert env.packet_grants == granted
+
+    # eligible QPs from the start, never enabled
+    granted = env.packet_grants
+    await env.until(env.quiet, 100, "bring-up to settle")
+    await env.cycles(16)
+    await expect_idle(50)
+
+    # enabled: the change wakes the scheduler at once
+    for _ in range(3):
+        dut.enable.value = 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.active.value), "no wake on ENABLE"
+        await RisingEdge(dut.clk)
+        await env.until(lambda: env.packet_grants > granted, 40, "grants after ENABLE")
+        await env.cycles(env.rng.randint(20, 200))
+        dut.enable.value = 0
+        await env.until(env.quiet, 200, "grants to check in")
+        await env.cycles(16)
+        assert any(env.qps[qpn].has_work for qpn in qpns)
+        granted = env.packet_grants
+        await expect_idle(50)
+
+    dut.enable.value = 1
+    await env.cycles(100)
+    await env.drain(qpns)
     env.check_credits()
