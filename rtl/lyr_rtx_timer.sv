@@ -30,6 +30,7 @@ module lyr_rtx_timer
   localparam int WORD_IDX_W = $clog2(WORDS);
   localparam int BIT_IDX_W = $clog2(WORD_W);
   localparam int TICK_W = 36;
+  localparam int HALF_W = TICK_W / 2;
   localparam int PRESCALE_W = 16;
   localparam int CODE_W = 5;
   localparam int RNR_W = 20;
@@ -88,8 +89,19 @@ module lyr_rtx_timer
     return (TICK_W'(ACK_BASE) << code) | TICK_W'(1);
   endfunction
 
+  // lowest set bit, through a prefix OR of the bits below each one
   function automatic logic [WORD_W-1:0] lowest_bit(input logic [WORD_W-1:0] bits);
-    return bits & (~bits + 1'b1);
+    logic [WORD_W-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < WORD_W; step *= 2) below |= below << step;
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [WORDS-1:0] lowest_word(input logic [WORDS-1:0] words);
+    logic [WORDS-1:0] below;
+    below = words << 1;
+    for (int step = 1; step < WORDS; step *= 2) below |= below << step;
+    return words & ~below;
   endfunction
 
   function automatic logic [BIT_IDX_W-1:0] bit_index(input logic [WORD_W-1:0] one_hot);
@@ -133,21 +145,34 @@ module lyr_rtx_timer
   // ===========================================================================
 
   logic                  counting;
-  logic [PRESCALE_W-1:0] prescale_count;
+  logic [PRESCALE_W-1:0] prescale_reload;
+  logic [PRESCALE_W-1:0] prescale_left;
   logic                  tick;
+  logic [    HALF_W-1:0] now_low;
+  logic [    HALF_W-1:0] now_high;
   logic [    TICK_W-1:0] now;
 
-  // The count starts at one, so a prescale of zero ticks every cycle like one.
-  assign tick = counting && (prescale_count >= prescale);
+  // The prescaler counts down to a tick at zero and reloads, so a new prescale
+  // applies from the next tick. A first tick early by a stale reload is covered
+  // by the extra tick in every deadline.
+  assign tick = counting && (prescale_left == '0);
+  assign now  = {now_high, now_low};
+
+  // The count is split in halves to keep the increment chain short. The high
+  // half adds its own one, selected by the low half wrapping.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prescale_count <= PRESCALE_W'(1);
-      now            <= '0;
+      prescale_reload <= '0;
+      prescale_left   <= '0;
+      now_low         <= '0;
+      now_high        <= '0;
     end else begin
-      if (!counting || tick) prescale_count <= PRESCALE_W'(1);
-      else prescale_count <= prescale_count + 1'b1;
-      if (tick) now <= now + 1'b1;
+      prescale_reload <= (prescale == '0) ? '0 : prescale - 1'b1;
+      if (!counting || tick) prescale_left <= prescale_reload;
+      else prescale_left <= prescale_left - 1'b1;
+      if (tick) now_low <= now_low + 1'b1;
+      if (tick && &now_low) now_high <= now_high + 1'b1;
     end
   end
 
@@ -163,19 +188,37 @@ module lyr_rtx_timer
   logic    [ QPN_W-1:0] delay_qpn;
   tmr_op_e              delay_kind;
   logic    [TICK_W-1:0] delay_ticks;
+  logic                 sum_valid;
+  logic    [ QPN_W-1:0] sum_qpn;
+  tmr_op_e              sum_kind;
+  logic    [  HALF_W:0] sum_low;
+  logic    [HALF_W-1:0] sum_now_high;
+  logic    [HALF_W-1:0] sum_delay_high;
+  logic                 write_valid;
+  logic    [ QPN_W-1:0] write_qpn;
   entry_t               write_entry;
 
-  // a later command for the same QP cancels an arming still in flight
+  // A later command for the same QP cancels an arming still in flight. The
+  // deadline sum is split over two stages, low half with its carry first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_valid   <= 1'b0;
-      arm_qpn     <= '0;
-      arm_kind    <= TMR_DISARM;
-      arm_code    <= '0;
-      delay_valid <= 1'b0;
-      delay_qpn   <= '0;
-      delay_kind  <= TMR_DISARM;
-      delay_ticks <= '0;
+      arm_valid      <= 1'b0;
+      arm_qpn        <= '0;
+      arm_kind       <= TMR_DISARM;
+      arm_code       <= '0;
+      delay_valid    <= 1'b0;
+      delay_qpn      <= '0;
+      delay_kind     <= TMR_DISARM;
+      delay_ticks    <= '0;
+      sum_valid      <= 1'b0;
+      sum_qpn        <= '0;
+      sum_kind       <= TMR_DISARM;
+      sum_low        <= '0;
+      sum_now_high   <= '0;
+      sum_delay_high <= '0;
+      write_valid    <= 1'b0;
+      write_qpn      <= '0;
+      write_entry    <= '0;
     end else begin
       arm_valid <= accept && (cmd.op == TMR_ACK || cmd.op == TMR_RNR);
       if (accept) begin
@@ -190,11 +233,26 @@ module lyr_rtx_timer
         delay_kind  <= arm_kind;
         delay_ticks <= delay_plus_one(arm_kind, arm_code);
       end
+
+      sum_valid <= delay_valid && !(accept && cmd.qpn == delay_qpn);
+      if (delay_valid) begin
+        sum_qpn        <= delay_qpn;
+        sum_kind       <= delay_kind;
+        sum_low        <= {1'b0, now_low} + {1'b0, delay_ticks[HALF_W-1:0]};
+        sum_now_high   <= now_high;
+        sum_delay_high <= delay_ticks[TICK_W-1:HALF_W];
+      end
+
+      write_valid <= sum_valid && !(accept && cmd.qpn == sum_qpn);
+      if (sum_valid) begin
+        write_qpn <= sum_qpn;
+        write_entry.kind <= sum_kind;
+        write_entry.deadline <= {
+          sum_now_high + sum_delay_high + HALF_W'(sum_low[HALF_W]), sum_low[HALF_W-1:0]
+        };
+      end
     end
   end
-
-  assign write_entry.kind     = delay_kind;
-  assign write_entry.deadline = now + delay_ticks;
 
   // ===========================================================================
   // Armed bitmap
@@ -216,19 +274,20 @@ module lyr_rtx_timer
       word_armed   <= '0;
       armed_recent <= 1'b0;
     end else begin
-      if (delay_valid) armed[delay_qpn] <= 1'b1;
+      if (write_valid) armed[write_qpn] <= 1'b1;
       if (fire_load) armed[scan_qpn] <= 1'b0;
       if (accept) armed[cmd.qpn] <= 1'b0;
 
       for (int w = 0; w < WORDS; w++) begin
         word_armed[w] <= |armed[w*WORD_W+:WORD_W];
       end
-      armed_recent <= delay_valid;
+      armed_recent <= write_valid;
     end
   end
 
   assign armed_any = |word_armed;
-  assign counting  = armed_any || armed_recent || arm_valid || delay_valid;
+  assign counting  = armed_any || armed_recent || arm_valid || delay_valid || sum_valid
+      || write_valid;
 
   // ===========================================================================
   // Deadline RAM
@@ -244,9 +303,9 @@ module lyr_rtx_timer
       .WIDTH(ENTRY_W)
   ) u_deadline_ram (
       .clk  (clk),
-      .ce   (delay_valid || issue),
-      .we   (delay_valid),
-      .addr (delay_valid ? delay_qpn : issue_qpn),
+      .ce   (write_valid || issue),
+      .we   (write_valid),
+      .addr (write_valid ? write_qpn : issue_qpn),
       .wdata(write_entry),
       .rdata(ram_rdata)
   );
@@ -283,7 +342,7 @@ module lyr_rtx_timer
   end
 
   assign word_candidates = word_armed & word_from_next;
-  assign word_found = word_candidates & (~word_candidates + 1'b1);
+  assign word_found = lowest_word(word_candidates);
   assign search = in_round && !load_valid && (mask == '0);
 
   // A command in the cycle of a load is not yet in the bitmap word.
@@ -292,7 +351,7 @@ module lyr_rtx_timer
 
   // The next read is picked a cycle ahead into flops, to keep the RAM address
   // off the bit search. A pick whose bit was cleared since waits for a new one.
-  assign issue = |(mask & issue_bit) && !scan_busy && !delay_valid && !fire_valid;
+  assign issue = |(mask & issue_bit) && !scan_busy && !write_valid && !fire_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,15 +403,20 @@ module lyr_rtx_timer
   logic                 scan_killed;
   logic                 kill_now;
   entry_t               read_entry;
-  logic    [TICK_W-1:0] late_by;
-  logic                 expired;
+  logic    [HALF_W-1:0] late_high;
+  logic                 late_borrow;
+  logic                 late_sign;
   tmr_op_e              scan_kind;
 
-  // Reads are four cycles apart: issue, capture, compare and decide.
+  // Reads are four cycles apart: issue, capture, compare and decide. The
+  // deadline has passed when now less the deadline is not negative modulo
+  // 2^36. The halves are compared in the check cycle, and the borrow from the
+  // low half reaches the sign bit only when the rest of the high difference
+  // is zero.
   assign scan_busy = read_valid || check_valid || decide_valid;
   assign kill_now  = scan_killed || (accept && cmd.qpn == scan_qpn);
-  assign late_by   = now - read_entry.deadline;
-  assign fire_load = decide_valid && expired && !kill_now;
+  assign late_sign = late_high[HALF_W-1] ^ (late_borrow && late_high[HALF_W-2:0] == '0);
+  assign fire_load = decide_valid && !late_sign && !kill_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,7 +426,8 @@ module lyr_rtx_timer
       scan_qpn     <= '0;
       scan_killed  <= 1'b0;
       read_entry   <= '0;
-      expired      <= 1'b0;
+      late_high    <= '0;
+      late_borrow  <= 1'b0;
       scan_kind    <= TMR_DISARM;
     end else begin
       read_valid   <= issue;
@@ -378,8 +443,9 @@ module lyr_rtx_timer
 
       if (read_valid) read_entry <= entry_t'(ram_rdata);
       if (check_valid) begin
-        expired   <= !late_by[TICK_W-1];
-        scan_kind <= read_entry.kind;
+        late_high   <= now_high - read_entry.deadline[TICK_W-1:HALF_W];
+        late_borrow <= now_low < read_entry.deadline[HALF_W-1:0];
+        scan_kind   <= read_entry.kind;
       end
     end
   end
@@ -403,8 +469,8 @@ module lyr_rtx_timer
     end
   end
 
-  assign active = armed_any || armed_recent || arm_valid || delay_valid || in_round || load_valid
-      || scan_busy || fire_valid;
+  assign active = armed_any || armed_recent || arm_valid || delay_valid || sum_valid || write_valid
+      || in_round || load_valid || scan_busy || fire_valid;
 
   // ===========================================================================
   // Assertions
@@ -421,7 +487,7 @@ module lyr_rtx_timer
   assign shadow_late = now - shadow_deadline[scan_qpn];
 
   always_ff @(posedge clk) begin
-    if (delay_valid) shadow_deadline[delay_qpn] <= write_entry.deadline;
+    if (write_valid) shadow_deadline[write_qpn] <= write_entry.deadline;
   end
 
   // handshakes
@@ -460,7 +526,7 @@ module lyr_rtx_timer
   assert property (!load_valid |-> (mask & ~armed[mask_word*WORD_W+:WORD_W]) == '0)
   else $error("lyr_rtx_timer: scan word holds an unarmed QP");
   a_idle_quiet :
-  assert property (!active |-> !tick && !issue && !delay_valid)
+  assert property (!active |-> !tick && !issue && !write_valid)
   else $error("lyr_rtx_timer: activity while idle");
 `endif
 

@@ -182,8 +182,9 @@ class TimerEnv:
     # -- model -----------------------------------------------------------------
 
     def prescale_range(self, first, last):
+        """A new prescale applies from the next tick, so the value before the arming counts too."""
         values = [value for start, value in self.prescale_changes if first <= start <= last]
-        values += [value for start, value in self.prescale_changes if start <= first][-1:]
+        values += [value for start, value in self.prescale_changes if start <= first][-2:]
         values = [max(value, 1) for value in values]
         return min(values), max(values)
 
@@ -295,7 +296,13 @@ async def test_rnr_every_code(dut):
     qpns = sorted(env.rng.sample(range(NUM_QP), 32))
     for code, qpn in enumerate(qpns):
         env.arm(qpn, TMR_RNR, code)
+
+    # an arming whose deadline carries across the halves of the tick count
+    carry_qpn = next(qpn for qpn in range(NUM_QP) if qpn not in qpns)
+    await env.until(lambda: int(dut.now.value) >= (1 << 18) - 5000, 300000, "the tick count near 2^18")
+    env.arm(carry_qpn, TMR_RNR, 21)
     await env.wait_all_fired(delay_ticks(TMR_RNR, 0) + 2000)
+    assert any(qpn == carry_qpn for _, qpn, _, _ in env.fires)
     by_qpn = {qpn: elapsed for _, qpn, _, elapsed in env.fires}
     for code, qpn in enumerate(qpns):
         ticks = delay_ticks(TMR_RNR, code)
