@@ -12,13 +12,3 @@ lint_off -rule SYNCASYNCNET -file "*lyr_rst_sync.sv" -match "*u_rst_sync.sync_q'
 // The check-in client of the QP context store gets no response, so its
 // response valid is left unconnected at the top.
 lint_off -rule UNUSEDSIGNAL -file "*lyr_rnic_tx.sv" -match "*'qpc_rsp_valid'*"
-
-// The AckReq interval register is stored, and the segmenter does not read it
-// yet.
-lint_off -rule UNUSEDSIGNAL -file "*lyr_rnic_tx.sv" -match "*'ackreq_mask'*"
-
-// The timer is still a placeholder that never fires, so its clock, reset and
-// configuration are not read yet.
-lint_off -rule UNUSEDSIGNAL -file "*lyr_rtx_timer.sv" -match "*'clk'*"
-lint_off -rule UNUSEDSIGNAL -file "*lyr_rtx_timer.sv" -match "*'rst_n'*"
-lint_off -rule UNUSEDPARAM -file "*lyr_rtx_timer.sv" -match "*'CFG'*"

@@ -99,7 +99,10 @@ module lyr_rtx_rows
   assign read_limit = (row_rdata.max_rd == '0) ? 5'd16 : row_rdata.max_rd;
   assign read_limit_q = (row_q.max_rd == '0) ? 5'd16 : row_q.max_rd;
   assign gate_issue = read_request && reads_issued < read_limit;
-  assign gate_walk = read_freed && reads_left < read_limit_q;
+  // A retirement opens the gate only for a QP held at its limit. Below the
+  // limit the gate can be closed by a Read request whose issue record is still
+  // on its way, and opening it then would let one more request out.
+  assign gate_walk = read_freed && row_q.reads >= read_limit_q && reads_left < read_limit_q;
   assign list_was_empty = !known_q || row_rdata.empty;
 
   always_comb begin

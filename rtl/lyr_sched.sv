@@ -459,7 +459,9 @@ module lyr_sched
   // Later statements win where two updates meet on one bit. A weight write
   // clears has-work because the ring was just reset and its slots dropped. A
   // gate set wins over a clear in the same cycle, because the clear answers an
-  // earlier Read and the new one has not been seen by the retransmit unit.
+  // earlier Read and the new one has not been seen by the retransmit unit. A
+  // clear of an open gate is allowed, since rewinds, errors and resets clear
+  // the gate whatever its state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       has_work     <= '0;
@@ -605,10 +607,6 @@ module lyr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
                    lookup_valid && wrr_we |-> lookup_qpn != wrr_waddr)
   else $error("lyr_sched: weight read and write of one QP in one cycle");
-  a_gate_clear_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   block_valid && block_read && !block_set |-> read_gated[block_qpn])
-  else $error("lyr_sched: Read limit gate cleared while not set");
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active |-> !grant_packet && !lookup_valid && !wrr_we)

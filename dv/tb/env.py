@@ -373,8 +373,9 @@ class Env:
             await self.qp_command(config.qpn, L.QP_CMD_WRITE)
 
     async def qp_command(self, qpn, command, state=0, budget=2000):
+        # a MODIFY reads and writes the context itself, then the move it starts is an event of its own
         if self.baseline is not None:
-            self.recovery_events += 1
+            self.recovery_events += 2 if command == L.QP_CMD_MODIFY else 1
         await self.write(L.REG_QP_CMD, qpn | (command << 16) | (state << 24))
         for _ in range(budget):
             if not (await self.read(L.REG_QP_CMD_STATUS)) & 1:
@@ -790,7 +791,8 @@ class Env:
         if self.baseline is not None:
             packets = frames_seen - self.baseline["captured"]
             accesses = (counters["qpc"] - self.baseline["qpc"]) & 0xFFFFFFFF
-            limit = 2 * packets + 2 * self.recovery_events
+            # every local ACK timeout is a rewind event
+            limit = 2 * packets + 2 * (self.recovery_events + self.model.counts["timeout"])
             self.log.info(
                 "QP context accesses %d for %d packets (%.2f per packet, limit %d)",
                 accesses,
