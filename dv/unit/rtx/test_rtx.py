@@ -1958,7 +1958,8 @@ def gate_clears(bench, qpn):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_read_limit(dut):
-    """Read requests counted per QP: the gate opens below max_rd, on issue or on the last response."""
+    """Read requests counted per QP: the gate opens below max_rd on issue, and on the last response
+    only for a QP held at its limit, since the gate is open otherwise."""
     bench = Bench(dut, 61)
     await bench.start()
     qp = Requester(bench, 40, 15, 100)
@@ -1974,7 +1975,7 @@ async def test_read_limit(dut):
     await bench.drain(400)
     assert gate_clears(bench, 40) == 1, "gate opened at the limit"
 
-    responses = [(100, 1), (101, 1), (102, 1), (103, 2), (104, 3)]
+    responses = [(100, 1), (101, 1), (102, 1), (103, 2), (104, 2)]
     for psn, clears in responses:
         bench.ack.queue.append({"qpn": 40, "psn": psn, "is_rd_rsp": 1})
         await bench.drain(400)
