@@ -554,7 +554,10 @@ CNT_REC_DROP.
 +------+-----------+----------------------------------------------------------------------------------+
 
 ACK and READ_RSP records go to a queue of the retransmit unit, and build commands to a 64-entry response
-queue. A record waits (``tready`` low) while its queue is full. The record source must keep at most 64
+queue. An ACK or READ_RSP record waits (``tready`` low) while the retransmit unit's queue is full, and is
+accepted while the response queue is full. A build command is accepted only while the response queue has a
+free entry for it after the build commands already accepted and not yet queued, so ``tready`` may stay low
+for one cycle after an entry frees. ``tready`` depends on the record type in ``tdata`` in the same cycle. The record source must keep at most 64
 build commands outstanding, counted from acceptance until their first packet has been issued. RSP_FREE
 reads the free entries of the response queue, so a source that sends a build command only while RSP_FREE,
 less the commands it sent since reading it, is above zero keeps the rule. With that rule, build commands
@@ -815,7 +818,7 @@ outstanding, counting split and reissued requests; a further Read waits until a 
 arrives.
 
 The protocol models (Protocol models of go-back-N recovery, section 5) settled the following rules, which
-bind the recovery steps still to be built.
+the block follows.
 
 - A local ACK timeout or an implied sequence error starts a replay whose horizon is the live PSN before the
   rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
@@ -837,25 +840,115 @@ bind the recovery steps still to be built.
 - For a MODIFY to ERROR the retransmit unit takes its own hold after the registers' hold, so queued issue
   records are applied before the error move.
 
-10.1 Status of this section
----------------------------
+10.1 Replay and the Read limit
+------------------------------
 
-The hold and the sequence error NAK are built. A sequence error NAK holds its QP, and ACK and READ_RSP
-records behind it wait until the hold is released. Issue records already sent are applied first. The NAK then
-completes the messages before its PSN, rewinds the send state to the oldest unacknowledged PSN and releases
-the entries and credits it discards. The QP's buffered WQEs are dropped and fetched again from the rewound WQE
-before the hold is released. A sequence error NAK outside the window of section 9.4, or for a QP not in RTS,
-is dropped after the hold. The retransmit unit reports its events to the registers, so CNT_NAK_SEQ, CNT_RETX,
-CNT_ACK_DROP_WINDOW, CNT_ACK_DROP_STATE and the other CNT_NAK counters count, and INT_STATUS bits ACK_DROP and
-NAK are set.
+While ``send.replay`` is set, a packet or Read request is before the horizon when ``(horizon - psn) mod 2^24``
+is between 1 and 2^23 - 1. A message's first packet sends its message issue record as at any other time, and
+every other packet or Read request before the horizon sends a replay issue record, so the retransmit unit
+follows the live PSN. A Read request before the horizon asks for exactly one response of ``min(MTU,
+remaining length)`` bytes and takes only the credit reserved at its grant. Every check-in writes the horizon
+back unchanged and clears ``send.replay`` once the next PSN is no longer before the horizon.
 
-The other events of this section are specified here and not yet built. The retry count is not decremented,
-so a sequence error NAK rewinds however often it arrives. RNR NAKs and remote error NAKs are counted by kind
-and have no other effect. Local ACK timeouts and payload read errors have no effect. A READ_RSP record past
-the expected PSN, or an ACK that passes a Read still missing responses, completes the messages before that
-Read, returns their credits and has no further effect. MODIFY to ERROR or RESET only changes the state field,
-and the ``max_rd`` limit is not enforced. CNT_TIMEOUT and CNT_RNR_WAIT read zero, INT_STATUS bits TIMEOUT and
-QP_ERROR are never set, and the error log stays empty. The README's known issues list them.
+The Read limit is kept by a gate in the scheduler. The segmenter sets the QP's gate for every Read request it
+issues (first, split or replayed), before the QP can be granted again, and a gated QP is not granted. The
+retransmit unit counts the QP's Read requests whose last response has not arrived. It clears the gate when it
+has applied the request's issue record and the count is below ``max_rd``, or, for a QP at its limit, when a
+request's last response arrives. While the gate is set the QP sends nothing, so a Send or Write behind a Read
+at the limit also waits.
+
+10.2 Flush, error flush and reset
+---------------------------------
+
+A flush from the retransmit unit to the prefetch unit names a QP, a ring index and a mode. Every mode drops
+the QP's buffered WQE slots, and its WQE fetches in flight are discarded when they return. The modes are
+listed in the following table.
+
++--------------+-------------------------------------------------------------------------------------------+
+| Mode         | Effect                                                                                    |
++==============+===========================================================================================+
+| rewind       | refetch from the index and send the WQEs again (sequence error, RNR NAK, timeout)         |
++--------------+-------------------------------------------------------------------------------------------+
+| error        | refetch from the index in flush mode: each complete WQE becomes one flush record          |
++--------------+-------------------------------------------------------------------------------------------+
+| reset        | stop fetching for the QP; doorbells have no effect until the QP context is written again  |
++--------------+-------------------------------------------------------------------------------------------+
+
+In flush mode every complete WQE of the QP becomes one flush record, in ring order, and its slots are freed
+once the record is taken. A QP in flush mode is never reported to the scheduler as having work. WQEs posted
+after the error are fetched and flushed the same way. Flush mode ends with a reset, a rewind or a context
+WRITE of the QP. A flush record carries the QP, the ring index of the WQE's first slot, its slot count and its
+opcode (WQE byte 0, with values above 2 taken as 0), and makes no QP context access. The retransmit unit
+completes it with the recorded cause status when its index is the cause WQE, and as FLUSHED otherwise. At most
+one flush record is offered at a time, so a full completion queue holds back the flush records of every QP.
+
+10.3 Timers
+-----------
+
+A tick lasts TICK_PRESCALE clock cycles (0 counts as 1), and a new value applies from the next tick. The tick
+counter runs only while a timer is armed. Each QP has at most one deadline, either its local ACK timeout of
+4 x 2^timeout ticks or an RNR delay, which is the RNR timer table value rounded up to whole ticks of 1.024 us.
+A new deadline replaces the old one. The deadline is the tick count at arming plus the delay plus one, so a
+timer fires no earlier than ``delay x TICK_PRESCALE`` cycles after it was armed. A scanner visits the armed
+QPs round robin with at most one deadline read in four cycles, so a timer fires no later than ``(delay + 1) x
+TICK_PRESCALE`` cycles plus two scan rounds after it was armed, where a scan round takes 4 cycles per armed QP
+and 2 per group of 32 QPs holding an armed one. The ACK timer of a QP is armed when its first message is
+tracked, armed again when an acknowledgement retires PSNs and messages remain, and disarmed when none remain.
+Moving a QP to error or reset disarms its timer.
+
+10.4 Recovery details
+---------------------
+
+The completion status, syndrome and error log entry of an error move are given in the following table. The
+syndrome is the NAK's when a NAK caused the error and zero otherwise. A MODIFY to ERROR has no cause, so every
+WQE completes FLUSHED and nothing is logged.
+
++---------------------------+-------------------------------+------------------------------------------------+
+| Cause                     | Cause WQE                     | Error log PSN                                  |
++===========================+===============================+================================================+
+| remote error NAK at p     | the WQE holding p             | p                                              |
++---------------------------+-------------------------------+------------------------------------------------+
+| retries spent             | the oldest uncompleted WQE    | the oldest unacknowledged PSN after the NAK's  |
+|                           |                               | implied acknowledgement                        |
++---------------------------+-------------------------------+------------------------------------------------+
+| RNR retries spent         | the oldest uncompleted WQE    | the RNR NAK's PSN                              |
++---------------------------+-------------------------------+------------------------------------------------+
+| payload read error        | the failed packet's WQE       | the first PSN of that WQE's oldest tracked     |
+|                           |                               | message, or the oldest unacknowledged PSN      |
+|                           |                               | when it is not tracked                         |
++---------------------------+-------------------------------+------------------------------------------------+
+
+A retry count that is already zero when a sequence error NAK, a timeout or an implied sequence error is
+accepted moves the QP to error, and otherwise the count is decremented, so ``retry_cnt`` retries are made.
+An RNR retry count of 7 is never decremented. An error move writes state ERROR and clears ``send.replay`` in
+the QP context, and returns the credits from the context's send PSN back to the oldest unacknowledged PSN.
+A reset move writes no QP context.
+
+Records and events that find a QP in no state to take them are handled as follows.
+
+- ACK and READ_RSP records for a QP not in RTS are dropped and counted in CNT_ACK_DROP_STATE. A NAK for such
+  a QP is dropped after its hold and counted the same way.
+- A payload read error of a QP not in RTS is ignored, and so is a flush record of a QP not in ERROR.
+- An ACK timer expiry with nothing tracked, during an RNR wait or for a QP not in RTS is dropped after its
+  hold. An RNR timer expiry of a QP not waiting is dropped.
+- Any NAK during an RNR wait is dropped and counted in CNT_ACK_DROP_WINDOW, and so is a copy of a sequence
+  error NAK, which leaves the retry count alone. A NAK with a code this block does not define (syndrome bits
+  [7:5] not 001 or 011, or 011 with a code above 4) is dropped without a hold or a count.
+- A MODIFY to ERROR of a QP already in error does nothing. A MODIFY to INIT, RTR or RTS records the state.
+  A context WRITE of a QP with nothing tracked starts it afresh, and lifts the block and Read gate of a QP
+  that was in error or in an RNR wait.
+
+An implied sequence error raised by an ACK or READ_RSP counts in CNT_NAK_SEQ, and a NAK that passes a missing
+Read response counts only by its own kind. While out-of-order records are ignored after an implied sequence
+error or a timeout, such a record still acknowledges the PSNs before the incomplete Read and has no other
+effect. During a replay an ACK or NAK past the live PSN is cut back to it, and an ACK left with nothing to
+acknowledge is not counted as a drop. A READ_RSP at or past the live PSN is dropped and counted in
+CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
+
+With completions flowing, one ACK or READ_RSP record holds the record port's ACK path for 6 cycles plus one
+per retired message. A NAK at the head of the ACK queue holds it for its hold wait and about 8 cycles more,
+plus its retirement walk, a QP context read and the prefetch flush. A full CQ stops the ACK path until
+software frees an entry.
 
 11. Ordering and contention
 ===========================
