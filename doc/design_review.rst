@@ -9,7 +9,8 @@ The architecture plan was given, with the requirements only, to reviewers who ha
 worked concrete cases through the plan step by step (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. Every finding below was shown with a failing
 case and the plan was fixed before the RTL was written. A second reading of the plan against the
-requirements found the cases C1 to C6, which were entered the same way.
+requirements found the cases C1 to C6, which were entered the same way. The cases C7 to C9 were found while
+the recovery steps were integrated, each with its failing case worked through the design.
 
 2. Findings
 ===========
@@ -39,26 +40,27 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - high
      - After an error completions have one source: tracking entries not acknowledged are discarded and the
        prefetch unit refetches from the oldest uncompleted WQE in flush mode, one flush record per WQE.
-     - not built yet (recovery)
+     - ``tests/test_errors::test_fatal_nak_mid_message``, ``tests/test_errors::test_modify_error_mid_message``;
+       ``unit/prefetch::test_error_flush_records``
    * - R3
      - A 1 MB Read at MTU 256 waits for 4,096 credits at Decide with busy set, and a hold for a NAK waits on
        busy: hang.
      - high
      - Nothing between checkout and check-in waits on the ACK path. One credit is reserved at grant, a Read
        request takes what is free and is cut to match, and long Reads go out as several requests.
-     - ``tests/test_reads::test_long_read_split``, ``tests/test_reads::test_read_limited_credits``; the
-       hold part is not built yet
+     - ``tests/test_reads::test_long_read_split``, ``tests/test_reads::test_read_limited_credits``,
+       ``tests/test_timeouts::test_credit_exhaustion_reads_nak``; Rumur pipeline model
    * - R4
      - A QP moved to error or reset keeps its credits, and about ten such errors exhaust the pool.
      - high
      - Entering error or reset returns the QP's credits and disarms its timers.
-     - not built yet (recovery)
+     - ``tests/test_errors::test_error_reset_busy_qps`` (CREDIT_FREE back to 4,096 when idle)
    * - R5
      - A Read at PSN 100 to 103 and a Write at 104. Response 103 is lost and ACK 104 completes the Read.
      - high
      - Every Read response is reported. A Read retires only after its last response, and a response or ACK
        that passes a missing response is an implied sequence error.
-     - ``tests/test_reads::test_lost_read_response`` (no completion part)
+     - ``tests/test_reads::test_lost_read_response``, ``tests/test_timeouts::test_implied_on_ack``
    * - R6
      - A grant already inside the pipelined picker when a hold is set checks the QP out after the hold is
        acknowledged.
@@ -69,17 +71,17 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A NAK and a software modify hold the same QP, and the first release clears the other's hold.
      - medium
      - Held has one bit per owner.
-     - ``unit/sched::test_hold_owners``
+     - ``unit/sched::test_hold_owners``; ``tests/test_errors::test_modify_error_during_rewind``
    * - R8
      - A payload read error names the oldest tracked WQE as the cause instead of the WQE whose read failed.
      - medium
      - The failure report carries the failed packet's WQE index.
-     - ``unit/dma::test_read_errors`` (report fields); the completion part is not built yet
+     - ``unit/dma::test_read_errors``; ``tests/test_errors::test_payload_read_error``
    * - R9
      - A QP in an RNR wait is moved to error, and the later expiry rewinds a flushed QP.
      - medium
      - Error and reset disarm the QP's timers.
-     - not built yet (recovery)
+     - ``tests/test_timeouts::test_rnr_then_modify_error``
    * - R10
      - Counting every QP context access of a test pushes the figure over two per packet.
      - high
@@ -171,19 +173,19 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - high
      - After an implied sequence error, later out-of-order responses of the QP are dropped without action
        until the expected one arrives.
-     - not built yet (recovery); rule in the interface specification, section 10
+     - ``tests/test_timeouts::test_stale_responses_one_retry``, ``tests/test_timeouts::test_stale_after_timeout``
    * - C4
      - Nothing limits outstanding Read requests to what the responder accepts, so the 17th of 17 Reads gets
        an invalid request NAK.
      - high
      - A per-QP Read request limit ``max_rd`` in the context, counting split and reissued requests.
-     - not built yet; field and rule in the interface specification
+     - ``tests/test_timeouts::test_max_rd``; ``unit/rtx::test_read_limit``
    * - C5
      - QPs in an RNR wait keep their WQE slots, the buffer stays at the reserve, and all other QPs stop for
        the RNR delay.
      - high
      - A QP's slots are dropped when its RNR NAK is accepted, and it fetches nothing until the delay ends.
-     - not built yet (recovery); rule in the interface specification, section 10
+     - ``tests/test_timeouts::test_rnr_many_waits``
    * - C6
      - Weights 16 and 1: both QPs are busy, no eligible QP is unspent, the round ends and shares come out
        about 1:1.
@@ -191,3 +193,25 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - The round ends only when no QP that has work and is neither held nor blocked is unspent, busy QPs
        included.
      - ``unit/sched::test_wrr_shares``
+   * - C7
+     - A QP with ``max_rd`` 2 has one Read request outstanding and issues a second. Before the second
+       request's issue record reaches the retransmit unit, the first request's last response retires it
+       and reopens the gate, so a third request leaves and three are outstanding.
+     - high
+     - A retirement reopens the gate only for a QP held at its limit. Below the limit only the applied
+       issue record of the request that closed the gate reopens it.
+     - ``unit/rtx::test_read_limit``; ``tests/test_timeouts::test_max_rd``
+   * - C8
+     - An APB setup phase in the first cycle after the reset release is masked, so its access phase is
+       taken as a second access cycle and the write is lost.
+     - medium
+     - The select is not masked after reset. The register unit's ready resets low and cannot rise before
+       the second cycle after the release.
+     - ``tests/test_regs::test_first_access_after_reset``; ``tests/test_reset::test_block_reset_first_cycle``
+   * - C9
+     - A flush record already offered when its QP is flushed again is still delivered, so a second error
+       flush from an earlier index would record that WQE twice.
+     - medium
+     - A MODIFY to ERROR of a QP already in error does nothing, and the retransmit unit sends no second
+       error flush for a QP in error.
+     - ``unit/prefetch::test_flush_meets_record_release``; ``tests/test_errors::test_modify_error_mid_message``
