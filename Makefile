@@ -100,16 +100,20 @@ coverage:
 
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
-FORMAL_SIM    := rtl/lyr_fifo.sv rtl/lyr_skid.sv dv/formal/lyr_fifo_order.sv dv/formal/tb_formal.sv
+FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.sv \
+                 rtl/lyr_qpc_store.sv \
+                 dv/formal/lyr_fifo_order.sv dv/formal/lyr_qpc_own.sv \
+                 dv/formal/tb_formal.sv
 
-# every proof task must end in PASS; the same properties then run as concurrent
-# assertions in the simulator
+# Every proof task must end in PASS, and the same properties then run as
+# concurrent assertions in the simulator. abc hangs under a long TMPDIR, so
+# the proofs get a short one.
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	    name=$$(basename $$proof .sby); \
-	    sby -f --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 || status=1; \
+	    TMPDIR=/tmp sby -f --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 || status=1; \
 	    grep -h "DONE" $(FORMAL_DIR)/$$name.log || { echo "formal: $$name did not run"; status=1; }; \
 	done; \
 	exit $$status

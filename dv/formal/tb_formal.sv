@@ -13,6 +13,10 @@ module tb_formal;
   logic       out_ready;
   logic [3:0] pick;
 
+  logic [3:0] qpc_valid;
+  logic [3:0] qpc_write;
+  logic [1:0] qpc_qpn   [4];
+
   lyr_fifo_order #(
       .DEPTH(3)
   ) u_order3 (
@@ -35,6 +39,16 @@ module tb_formal;
       .pick     (pick)
   );
 
+  lyr_qpc_own #(
+      .ENTRIES(2)
+  ) u_qpc_own (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(qpc_valid),
+      .new_write(qpc_write),
+      .new_qpn  (qpc_qpn)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -47,6 +61,9 @@ module tb_formal;
     in_data   = '0;
     out_ready = 1'b0;
     pick      = '0;
+    qpc_valid = '0;
+    qpc_write = '0;
+    qpc_qpn   = '{default: '0};
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n     = (cycle % 200) > 2;
@@ -54,6 +71,9 @@ module tb_formal;
       in_data   = 4'($urandom);
       out_ready = $urandom_range(0, 2) != 0;
       pick      = 4'($urandom);
+      qpc_valid = 4'($urandom);
+      qpc_write = 4'($urandom);
+      for (int client = 0; client < 4; client++) qpc_qpn[client] = 2'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;
