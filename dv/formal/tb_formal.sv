@@ -17,6 +17,31 @@ module tb_formal;
   logic [3:0] qpc_write;
   logic [1:0] qpc_qpn   [4];
 
+  logic        cmpl_valid;
+  logic        cmpl_cq;
+  logic [15:0] cmpl_wqe;
+  logic [ 1:0] cmpl_consume;
+  logic        cmpl_aw_ready;
+  logic        cmpl_w_ready;
+  logic        cmpl_b_go;
+  logic [ 6:0] cmpl_pick;
+
+  logic       dma_valid;
+  logic [10:0] dma_pay;
+  logic       dma_inline;
+  logic [8:0] dma_offset;
+  logic [9:0] dma_len;
+  logic       dma_slot_free;
+  logic       dma_region_free;
+  logic [1:0] dma_new_slot;
+  logic [1:0] dma_open_slot;
+  logic [2:0] dma_new_region;
+  logic       dma_ar_ready;
+  logic       dma_r_go;
+  logic [1:0] dma_r_tag;
+  logic       dma_r_error;
+  logic [3:0] dma_pick;
+
   lyr_fifo_order #(
       .DEPTH(3)
   ) u_order3 (
@@ -49,6 +74,39 @@ module tb_formal;
       .new_qpn  (qpc_qpn)
   );
 
+  lyr_cmpl_order u_cmpl_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(cmpl_valid),
+      .new_cq   (cmpl_cq),
+      .new_wqe  (cmpl_wqe),
+      .consume  (cmpl_consume),
+      .aw_ready (cmpl_aw_ready),
+      .w_ready  (cmpl_w_ready),
+      .b_go     (cmpl_b_go),
+      .pick     (cmpl_pick)
+  );
+
+  lyr_dma_tags u_dma_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .new_valid  (dma_valid),
+      .new_pay    (dma_pay),
+      .new_inline (dma_inline),
+      .new_offset (dma_offset),
+      .new_len    (dma_len),
+      .slot_free  (dma_slot_free),
+      .region_free(dma_region_free),
+      .new_slot   (dma_new_slot),
+      .open_slot  (dma_open_slot),
+      .new_region (dma_new_region),
+      .ar_ready   (dma_ar_ready),
+      .r_go       (dma_r_go),
+      .r_tag      (dma_r_tag),
+      .r_error    (dma_r_error),
+      .pick       (dma_pick)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -64,6 +122,9 @@ module tb_formal;
     qpc_valid = '0;
     qpc_write = '0;
     qpc_qpn   = '{default: '0};
+    {cmpl_valid, cmpl_cq, cmpl_wqe, cmpl_consume, cmpl_aw_ready, cmpl_w_ready, cmpl_b_go, cmpl_pick} = '0;
+    {dma_valid, dma_pay, dma_inline, dma_offset, dma_len, dma_slot_free, dma_region_free} = '0;
+    {dma_new_slot, dma_open_slot, dma_new_region, dma_ar_ready, dma_r_go, dma_r_tag, dma_r_error, dma_pick} = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n     = (cycle % 200) > 2;
@@ -74,6 +135,31 @@ module tb_formal;
       qpc_valid = 4'($urandom);
       qpc_write = 4'($urandom);
       for (int client = 0; client < 4; client++) qpc_qpn[client] = 2'($urandom);
+
+      cmpl_valid    = $urandom_range(0, 2) != 0;
+      cmpl_cq       = 1'($urandom);
+      cmpl_wqe      = 16'($urandom);
+      cmpl_consume  = 2'($urandom) & 2'($urandom);
+      cmpl_aw_ready = $urandom_range(0, 3) != 0;
+      cmpl_w_ready  = $urandom_range(0, 3) != 0;
+      cmpl_b_go     = 1'($urandom);
+      cmpl_pick     = 7'($urandom);
+
+      dma_valid       = 1'($urandom);
+      dma_pay         = 11'($urandom_range(0, 1500));
+      dma_inline      = $urandom_range(0, 3) == 0;
+      dma_offset      = 9'($urandom);
+      dma_len         = 10'($urandom_range(1, 512));
+      dma_slot_free   = $urandom_range(0, 3) != 0;
+      dma_region_free = $urandom_range(0, 3) != 0;
+      dma_new_slot    = 2'($urandom);
+      dma_open_slot   = 2'($urandom);
+      dma_new_region  = 3'($urandom);
+      dma_ar_ready    = 1'($urandom);
+      dma_r_go        = $urandom_range(0, 3) != 0;
+      dma_r_tag       = 2'($urandom);
+      dma_r_error     = $urandom_range(0, 15) == 0;
+      dma_pick        = 4'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;

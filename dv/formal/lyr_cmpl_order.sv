@@ -1,0 +1,269 @@
+// =============================================================================
+// lyr_cmpl_order.sv : completion write order and loss checks
+// =============================================================================
+
+module lyr_cmpl_order
+  import lyr_pkg::*;
+#(
+    parameter int LOG_SIZE = 4,
+    parameter int SEQ_W    = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              new_valid,
+    input logic              new_cq,
+    input logic [WIDX_W-1:0] new_wqe,
+    input logic [       1:0] consume,
+    input logic              aw_ready,
+    input logic              w_ready,
+    input logic              b_go,
+    input logic [ SEQ_W-1:0] pick
+);
+
+  localparam int CQS = 2;
+  localparam int SIZE = 1 << LOG_SIZE;
+  localparam int CQE_BYTES = 32;
+  localparam int B_W = 9;
+
+  // CQ 1 sits just below 4 GB, so its slot addresses exercise the carry into
+  // the upper address half.
+  localparam logic [63:0] BASE[CQS] = '{64'h0000_0001_0000_0000, 64'h0000_0000_FFFF_FF00};
+
+  // ===========================================================================
+  // Completion source
+  // ===========================================================================
+
+  logic  cmpl_valid;
+  cmpl_t cmpl;
+  logic  cmpl_ready;
+  logic  accept;
+
+  assign accept = cmpl_valid && cmpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmpl_valid <= 1'b0;
+      cmpl       <= '0;
+    end else if (!cmpl_valid || cmpl_ready) begin
+      cmpl_valid   <= new_valid;
+      cmpl         <= '0;
+      cmpl.cqn     <= CQN_W'(new_cq);
+      cmpl.wqe_idx <= new_wqe;
+      cmpl.qpn     <= QPN_W'(new_wqe);
+    end
+  end
+
+  // ===========================================================================
+  // CQ table and host
+  // ===========================================================================
+
+  // The table advances as the registers do. Software consumes entries in any
+  // cycle, never past the producer index.
+  logic      [   CQN_W-1:0] cq_sel;
+  cq_state_t                cq_state;
+  logic                     cq_adv_valid;
+  logic      [   CQN_W-1:0] cq_adv_cqn;
+  logic                     cq_stall;
+  logic      [  WIDX_W-1:0] cq_pi       [CQS];
+  logic      [  WIDX_W-1:0] cq_ci       [CQS];
+  logic      [     CQS-1:0] cq_phase;
+  logic                     active;
+
+  logic                     aw_valid;
+  axi_aw_t                  aw;
+  logic                     w_valid;
+  axi_w_t                   w;
+  logic                     b_valid;
+  logic                     b_ready;
+  logic      [     B_W-1:0] b_owed;
+
+  always_comb begin
+    cq_state          = '0;
+    cq_state.base     = BASE[cq_sel[0]];
+    cq_state.log_size = 5'(LOG_SIZE);
+    cq_state.pi       = cq_pi[cq_sel[0]];
+    cq_state.ci       = cq_ci[cq_sel[0]];
+    cq_state.phase    = cq_phase[cq_sel[0]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_phase <= '1;
+      for (int cq = 0; cq < CQS; cq++) begin
+        cq_pi[cq] <= '0;
+        cq_ci[cq] <= '0;
+      end
+    end else begin
+      for (int cq = 0; cq < CQS; cq++) begin
+        if (cq_adv_valid && cq_adv_cqn == CQN_W'(cq)) begin
+          cq_pi[cq] <= cq_pi[cq] + 1'b1;
+          if (cq_pi[cq][LOG_SIZE-1:0] == '1) cq_phase[cq] <= !cq_phase[cq];
+        end
+        if (consume[cq] && cq_ci[cq] != cq_pi[cq]) cq_ci[cq] <= cq_ci[cq] + 1'b1;
+      end
+    end
+  end
+
+  assign b_valid = b_go && b_owed != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_owed <= '0;
+    else b_owed <= b_owed + B_W'(aw_valid && aw_ready) - B_W'(b_valid);
+  end
+
+  lyr_cmpl_writer u_writer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active      (active),
+      .cmpl_valid  (cmpl_valid),
+      .cmpl        (cmpl),
+      .cmpl_ready  (cmpl_ready),
+      .cq_sel      (cq_sel),
+      .cq_state    (cq_state),
+      .cq_adv_valid(cq_adv_valid),
+      .cq_adv_cqn  (cq_adv_cqn),
+      .cq_stall    (cq_stall),
+      .aw_valid    (aw_valid),
+      .aw          (aw),
+      .aw_ready    (aw_ready),
+      .w_valid     (w_valid),
+      .w           (w),
+      .w_ready     (w_ready),
+      .b_valid     (b_valid),
+      .b_resp      (2'b00),
+      .b_ready     (b_ready)
+  );
+
+  // ===========================================================================
+  // Scoreboard by sequence number
+  // ===========================================================================
+
+  // Completions are numbered on entry, and again as their AW, W and CQ advance
+  // leave. The watched one must leave with its own data and advance its own CQ.
+  logic              aw_done;
+  logic              w_done;
+  logic [ SEQ_W-1:0] taken;
+  logic [ SEQ_W-1:0] addressed;
+  logic [ SEQ_W-1:0] written;
+  logic [ SEQ_W-1:0] advanced;
+  logic              armed;
+  logic [ SEQ_W-1:0] watch;
+  logic [ SEQ_W-1:0] watch_now;
+  logic              seen;
+  logic              watch_cq;
+  logic [WIDX_W-1:0] watch_wqe;
+  logic              w_matched;
+  logic              adv_matched;
+  cqe_t              entry;
+
+  assign aw_done   = aw_valid && aw_ready;
+  assign w_done    = w_valid && w_ready;
+  assign watch_now = armed ? watch : pick;
+  assign entry     = cqe_t'(w.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken       <= '0;
+      addressed   <= '0;
+      written     <= '0;
+      advanced    <= '0;
+      armed       <= 1'b0;
+      watch       <= '0;
+      seen        <= 1'b0;
+      watch_cq    <= 1'b0;
+      watch_wqe   <= '0;
+      w_matched   <= 1'b0;
+      adv_matched <= 1'b0;
+    end else begin
+      if (!armed) begin
+        armed <= 1'b1;
+        watch <= pick;
+      end
+      if (accept) taken <= taken + 1'b1;
+      if (aw_done) addressed <= addressed + 1'b1;
+      if (w_done) written <= written + 1'b1;
+      if (cq_adv_valid) advanced <= advanced + 1'b1;
+      if (accept && taken == watch_now && !seen) begin
+        seen      <= 1'b1;
+        watch_cq  <= cmpl.cqn[0];
+        watch_wqe <= cmpl.wqe_idx;
+      end
+      if (seen && w_done && written == watch) w_matched <= 1'b1;
+      if (seen && cq_adv_valid && advanced == watch) adv_matched <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  // A write goes to the slot that its CQ's producer index names, with the
+  // phase of that pass, and the index then steps once. Together with the order
+  // checks this puts the n-th completion of a CQ in slot n mod the ring size.
+  // Sequence numbers wrap far above the pipeline depth, so the watched
+  // completion is matched only while it is still inside.
+  localparam int DEPTH = 8;
+
+  logic [SEQ_W-1:0]  aw_inside;
+  logic [SEQ_W-1:0]  w_inside;
+  logic [SEQ_W-1:0]  adv_inside;
+  logic              adv_cq;
+  logic [63:0]       slot_addr;
+  logic              slot_ok;
+  logic              data_ok;
+  logic              cq_ok;
+  logic              bound_ok;
+  logic              invent_ok;
+
+  assign aw_inside  = taken - addressed;
+  assign w_inside   = taken - written;
+  assign adv_inside = taken - advanced;
+  assign adv_cq     = cq_adv_cqn[0];
+  assign slot_addr  = BASE[adv_cq] + 64'(cq_pi[adv_cq][LOG_SIZE-1:0]) * CQE_BYTES;
+
+  assign slot_ok    = !cq_adv_valid ||
+      (cq_adv_cqn < CQN_W'(CQS) && aw.addr == slot_addr && entry.phase == cq_phase[adv_cq]);
+  assign data_ok    = !(seen && !w_matched && w_done && written == watch) ||
+      (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe)));
+  assign cq_ok      = !(seen && !adv_matched && cq_adv_valid && advanced == watch) || adv_cq == watch_cq;
+  assign bound_ok   = aw_inside <= SEQ_W'(DEPTH) && w_inside <= SEQ_W'(DEPTH) &&
+      adv_inside <= SEQ_W'(DEPTH);
+  assign invent_ok  = !(aw_done && aw_inside == '0) && !(w_done && w_inside == '0) &&
+      !(cq_adv_valid && adv_inside == '0);
+
+`ifdef FORMAL
+  // the proof starts in reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) first_cycle <= 1'b0;
+
+  always_comb begin
+    if (first_cycle) assume (!rst_n);
+    if (rst_n) begin
+      assert (slot_ok);
+      assert (data_ok);
+      assert (cq_ok);
+      assert (bound_ok);
+      assert (invent_ok);
+    end
+  end
+`else
+  a_cmpl_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_ok)
+  else $error("lyr_cmpl_order: CQ %0d written at %h, not at %h", adv_cq, aw.addr, slot_addr);
+  a_cmpl_data :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok)
+  else $error("lyr_cmpl_order: completion %0d written with the wrong data", watch);
+  a_cmpl_cq :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_ok)
+  else $error("lyr_cmpl_order: completion %0d advanced the wrong CQ", watch);
+  a_cmpl_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_ok)
+  else $error("lyr_cmpl_order: more completions inside than the pipeline holds");
+  a_cmpl_invented :
+  assert property (@(posedge clk) disable iff (!rst_n) invent_ok)
+  else $error("lyr_cmpl_order: completion written that never entered");
+`endif
+
+endmodule
