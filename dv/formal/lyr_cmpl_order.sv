@@ -232,6 +232,119 @@ module lyr_cmpl_order
   assign invent_ok  = !(aw_done && aw_inside == '0) && !(w_done && w_inside == '0) &&
       !(cq_adv_valid && adv_inside == '0);
 
+  // ===========================================================================
+  // Proof lemmas
+  // ===========================================================================
+
+  // The proof needs the state of every stage tied to the table and to the
+  // sequence numbers, and each such tie is checked in the same run. A stage
+  // holds the producer index of its completion, which is the table's index
+  // plus the completions of the same CQ further down. The phase of an index is
+  // the inverse of its bit LOG_SIZE, as the table starts at index 0, phase 1.
+  localparam logic [WIDX_W-1:0] MASK = WIDX_W'(SIZE - 1);
+
+  logic              main_valid;
+  logic              skid_valid;
+  cmpl_t             main_cmpl;
+  logic              adv_same_iss;
+  logic              adv_same_slot;
+  logic              iss_same_slot;
+  logic              adv_same_cap;
+  logic              iss_same_cap;
+  logic              slot_same_cap;
+  logic [ SEQ_W-1:0] seq_iss;
+  logic [ SEQ_W-1:0] seq_slot;
+  logic [ SEQ_W-1:0] seq_cap;
+  logic [ SEQ_W-1:0] seq_main;
+  logic [ SEQ_W-1:0] seq_skid;
+  logic [ SEQ_W-1:0] issued;
+  logic              table_ok;
+  logic              stage_ok;
+  logic              count_ok;
+  logic              track_ok;
+
+  assign main_valid    = u_writer.u_in_skid.main_valid;
+  assign skid_valid    = u_writer.u_in_skid.skid_valid;
+  assign main_cmpl     = u_writer.u_in_skid.main_data;
+
+  assign adv_same_iss  = cq_adv_valid && cq_adv_cqn == u_writer.iss_cmpl.cqn;
+  assign adv_same_slot = cq_adv_valid && cq_adv_cqn == u_writer.slot_cmpl.cqn;
+  assign iss_same_slot = u_writer.iss_valid && u_writer.iss_cmpl.cqn == u_writer.slot_cmpl.cqn;
+  assign adv_same_cap  = cq_adv_valid && cq_adv_cqn == u_writer.cap_cmpl.cqn;
+  assign iss_same_cap  = u_writer.iss_valid && u_writer.iss_cmpl.cqn == u_writer.cap_cmpl.cqn;
+  assign slot_same_cap = u_writer.slot_valid && u_writer.slot_cmpl.cqn == u_writer.cap_cmpl.cqn;
+
+  assign issued        = advanced + SEQ_W'(cq_adv_valid);
+  assign seq_iss       = issued;
+  assign seq_slot      = seq_iss + SEQ_W'(u_writer.iss_valid);
+  assign seq_cap       = seq_slot + SEQ_W'(u_writer.slot_valid);
+  assign seq_main      = seq_cap + SEQ_W'(u_writer.cap_valid);
+  assign seq_skid      = seq_main + SEQ_W'(main_valid);
+
+  function automatic logic stage_matches(input logic [WIDX_W-1:0] pi, input logic phase,
+                                         input logic [CQN_W-1:0] cqn, input logic [WIDX_W-1:0] ahead);
+    return cqn < CQN_W'(CQS) && pi == cq_pi[cqn[0]] + ahead && phase == !pi[LOG_SIZE];
+  endfunction
+
+  function automatic logic watched_is(input logic [SEQ_W-1:0] seq, input cmpl_t item);
+    return !(seen && seq == watch) ||
+        (item.cqn == CQN_W'(watch_cq) && item.wqe_idx == watch_wqe && item.qpn == QPN_W'(watch_wqe));
+  endfunction
+
+  always_comb begin
+    table_ok = 1'b1;
+    for (int cq = 0; cq < CQS; cq++) table_ok &= cq_phase[cq] == !cq_pi[cq][LOG_SIZE];
+  end
+
+  always_comb begin
+    stage_ok = 1'b1;
+    if (u_writer.iss_valid) begin
+      stage_ok &= stage_matches(u_writer.iss_pi, u_writer.iss_phase, u_writer.iss_cmpl.cqn,
+                                WIDX_W'(adv_same_iss));
+      stage_ok &= u_writer.iss_mask == MASK && !u_writer.iss_size_max;
+      stage_ok &= {u_writer.iss_addr_hi, 32'd0} + 64'(u_writer.iss_addr_lo) ==
+          BASE[u_writer.iss_cmpl.cqn[0]] + 64'(u_writer.iss_pi & MASK) * CQE_BYTES;
+      stage_ok &= u_writer.iss_addr_hi_inc == u_writer.iss_addr_hi + 32'd1;
+    end
+    if (u_writer.slot_valid) begin
+      stage_ok &= stage_matches(u_writer.slot_pi, u_writer.slot_phase, u_writer.slot_cmpl.cqn,
+                                WIDX_W'(adv_same_slot) + WIDX_W'(iss_same_slot));
+      stage_ok &= u_writer.slot_mask == MASK && !u_writer.slot_size_max;
+      stage_ok &= u_writer.slot_base == BASE[u_writer.slot_cmpl.cqn[0]];
+    end
+    if (u_writer.cap_valid) begin
+      stage_ok &= stage_matches(u_writer.cap_pi_next, !u_writer.cap_pi_next[LOG_SIZE], u_writer.cap_cmpl.cqn,
+                                WIDX_W'(adv_same_cap) + WIDX_W'(iss_same_cap) + WIDX_W'(slot_same_cap));
+      stage_ok &= u_writer.cap_phase == !u_writer.cap_pi[LOG_SIZE];
+      stage_ok &= u_writer.cap_log_size == 5'(LOG_SIZE);
+      stage_ok &= u_writer.cap_base == BASE[u_writer.cap_cmpl.cqn[0]];
+    end
+    stage_ok &= cmpl.cqn < CQN_W'(CQS) && cmpl.qpn == QPN_W'(cmpl.wqe_idx);
+    if (main_valid) stage_ok &= main_cmpl.cqn < CQN_W'(CQS);
+    if (skid_valid) stage_ok &= u_writer.u_in_skid.skid_data.cqn < CQN_W'(CQS);
+  end
+
+  // every completion inside is counted once, and nothing else
+  assign count_ok = taken == seq_skid + SEQ_W'(skid_valid) &&
+      addressed + SEQ_W'(aw_valid) == issued && written + SEQ_W'(w_valid) == issued &&
+      b_owed == u_writer.pending_b;
+
+  // The watched completion is wherever its sequence number says. Until it is
+  // taken no counter has passed it, because all of them start at zero.
+  assign track_ok = (armed || (taken == '0 && !seen)) &&
+      (seen || (taken <= watch && advanced <= taken)) &&
+      (!adv_matched || seen) && (!w_matched || adv_matched) &&
+      (!seen || adv_matched || SEQ_W'(watch - advanced) < SEQ_W'(taken - advanced)) &&
+      (!adv_matched || w_matched || (written == watch && w_valid)) &&
+      (!cq_adv_valid || !seen || advanced != watch || adv_matched || adv_cq == watch_cq) &&
+      (!u_writer.iss_valid || adv_matched || watched_is(seq_iss, u_writer.iss_cmpl)) &&
+      (!u_writer.slot_valid || adv_matched || watched_is(seq_slot, u_writer.slot_cmpl)) &&
+      (!u_writer.cap_valid || adv_matched || watched_is(seq_cap, u_writer.cap_cmpl)) &&
+      (!main_valid || adv_matched || watched_is(seq_main, main_cmpl)) &&
+      (!skid_valid || adv_matched || watched_is(seq_skid, u_writer.u_in_skid.skid_data)) &&
+      (!w_valid || !seen || written != watch || w_matched ||
+       (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe))));
+
 `ifdef FORMAL
   // the proof starts in reset
   logic first_cycle = 1'b1;
@@ -246,6 +359,10 @@ module lyr_cmpl_order
       assert (cq_ok);
       assert (bound_ok);
       assert (invent_ok);
+      assert (table_ok);
+      assert (stage_ok);
+      assert (count_ok);
+      assert (track_ok);
     end
   end
 `else
@@ -264,6 +381,18 @@ module lyr_cmpl_order
   a_cmpl_invented :
   assert property (@(posedge clk) disable iff (!rst_n) invent_ok)
   else $error("lyr_cmpl_order: completion written that never entered");
+  a_cmpl_table :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ok)
+  else $error("lyr_cmpl_order: CQ table phase out of step with its index");
+  a_cmpl_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_ok)
+  else $error("lyr_cmpl_order: a stage holds a producer index the table does not give");
+  a_cmpl_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok)
+  else $error("lyr_cmpl_order: completions inside do not add up");
+  a_cmpl_track :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ok)
+  else $error("lyr_cmpl_order: completion %0d is not where its number puts it", watch);
 `endif
 
 endmodule
