@@ -42,6 +42,20 @@ module tb_formal;
   logic       dma_r_error;
   logic [3:0] dma_pick;
 
+  logic       axi_dma_new;
+  logic [4:0] axi_dma_id;
+  logic       axi_wqe_new;
+  logic [4:0] axi_wqe_id;
+  logic [3:0] axi_len;
+  logic       axi_arready;
+  logic       axi_r_new;
+  logic [5:0] axi_r_id;
+  logic [7:0] axi_r_data;
+  logic       axi_r_last;
+  logic       axi_dma_ready;
+  logic       axi_wqe_ready;
+  logic [3:0] axi_pick;
+
   lyr_fifo_order #(
       .DEPTH(3)
   ) u_order3 (
@@ -107,6 +121,24 @@ module tb_formal;
       .pick       (dma_pick)
   );
 
+  lyr_axi_route u_axi_route (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dma_new   (axi_dma_new),
+      .dma_new_id(axi_dma_id),
+      .wqe_new   (axi_wqe_new),
+      .wqe_new_id(axi_wqe_id),
+      .new_len   (axi_len),
+      .arready   (axi_arready),
+      .r_new     (axi_r_new),
+      .r_new_id  (axi_r_id),
+      .r_new_data(axi_r_data),
+      .r_new_last(axi_r_last),
+      .dma_ready (axi_dma_ready),
+      .wqe_ready (axi_wqe_ready),
+      .pick      (axi_pick)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -124,6 +156,8 @@ module tb_formal;
     qpc_qpn   = '{default: '0};
     {cmpl_valid, cmpl_cq, cmpl_wqe, cmpl_consume, cmpl_aw_ready, cmpl_w_ready, cmpl_b_go, cmpl_pick} = '0;
     {dma_valid, dma_pay, dma_inline, dma_offset, dma_len, dma_slot_free, dma_region_free} = '0;
+    {axi_dma_new, axi_dma_id, axi_wqe_new, axi_wqe_id, axi_len, axi_arready, axi_pick} = '0;
+    {axi_r_new, axi_r_id, axi_r_data, axi_r_last, axi_dma_ready, axi_wqe_ready} = '0;
     {dma_new_slot, dma_open_slot, dma_new_region, dma_ar_ready, dma_r_go, dma_r_tag, dma_r_error, dma_pick} = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -160,6 +194,20 @@ module tb_formal;
       dma_r_tag       = 2'($urandom);
       dma_r_error     = $urandom_range(0, 15) == 0;
       dma_pick        = 4'($urandom);
+
+      axi_dma_new   = $urandom_range(0, 2) != 0;
+      axi_dma_id    = 5'($urandom);
+      axi_wqe_new   = $urandom_range(0, 2) != 0;
+      axi_wqe_id    = 5'($urandom);
+      axi_len       = 4'($urandom);
+      axi_arready   = $urandom_range(0, 3) != 0;
+      axi_r_new     = 1'($urandom);
+      axi_r_id      = 6'($urandom);
+      axi_r_data    = 8'($urandom);
+      axi_r_last    = 1'($urandom);
+      axi_dma_ready = $urandom_range(0, 3) != 0;
+      axi_wqe_ready = $urandom_range(0, 3) != 0;
+      axi_pick      = 4'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;
