@@ -128,3 +128,49 @@ go-back-N recovery, section 4) join this list as top-level tests when those step
 +------------------------------------------------------------+----------------------------------------------+
 | QP reset with a doorbell in the first cycle after it       | the doorbell is handled                      |
 +------------------------------------------------------------+----------------------------------------------+
+
+5. Formal proofs
+================
+
+``make formal`` proves properties of the units whose ordering and ownership rules random traffic reaches
+least often. Each proof runs the unit's own RTL at a reduced size inside a harness under ``dv/formal/``. The
+harness drives the unit's inputs within the rules of its neighbours, numbers the transfers it hands over,
+follows one transfer chosen freely at the start, and checks that transfer where it leaves. The same checks
+then run as concurrent assertions in the simulator for 20,000 random cycles with resets between runs, where
+the RTL's own assertions also check the harness against the input rules of each unit.
+
+The proofs and their sizes are listed in the following table. Every proof is unbounded: PDR proves the
+property directly, and k-induction proves it together with lemmas that tie each pipeline stage to the
+harness counts.
+
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| Proof                  | Unit                       | Properties                               | Size                  | Engine        |
++========================+============================+==========================================+=======================+===============+
+| ``lyr_fifo_order``     | ``lyr_fifo``, ``lyr_skid`` | order, no loss, no invented transfer     | depth 3 and 4         | PDR           |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_qpc_own``        | ``lyr_qpc_store``          | at most one checkout entry per QP, a     | 2 and 3 entries,      | PDR           |
+|                        |                            | check-in finds its entry, an entry       | 4 QPs, 4 clients,     |               |
+|                        |                            | exists exactly while its QP is checked   | RAM data not modelled |               |
+|                        |                            | out                                      |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_dma_tags``       | ``lyr_dma_issue``          | no tag issued while outstanding, each    | 4 tags, 8 regions,    | PDR           |
+|                        |                            | tag freed exactly once, every beat of a  | interleaved returns   |               |
+|                        |                            | read written to its region and beat,     |                       |               |
+|                        |                            | return and error reported for its packet |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_cmpl_order``     | ``lyr_cmpl_writer``        | each CQE written at the slot its CQ's    | 2 CQs of 16 entries,  | k-induction,  |
+|                        |                            | producer index names with the phase of   | host consumes at will | depth 6       |
+|                        |                            | that pass, the index advanced once per   |                       |               |
+|                        |                            | write, completions in order with their   |                       |               |
+|                        |                            | own data, none lost or invented          |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_axi_route``      | ``lyr_axi_master``         | every R beat reaches the client its ID   | full size, R data a   | k-induction,  |
+|                        |                            | names, unchanged and in order, AR        | repeated byte         | depth 6       |
+|                        |                            | requests leave unchanged and in order,   |                       |               |
+|                        |                            | a read client waits at most two cycles   |                       |               |
+|                        |                            | while ARREADY is high                    |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+
+Each proof was shown to fail on a copy of its RTL with one planted fault, and the simulation of the same
+checks failed on the same copy. The frame FIFO start rule of ``lyr_closer_fifo`` and the region order of
+``lyr_dma_tracker`` are not proved and rest on the simulation assertions of those units.

@@ -60,23 +60,23 @@ module lyr_cmpl_order
 
   // The table advances as the registers do. Software consumes entries in any
   // cycle, never past the producer index.
-  logic      [   CQN_W-1:0] cq_sel;
-  cq_state_t                cq_state;
-  logic                     cq_adv_valid;
-  logic      [   CQN_W-1:0] cq_adv_cqn;
-  logic                     cq_stall;
-  logic      [  WIDX_W-1:0] cq_pi       [CQS];
-  logic      [  WIDX_W-1:0] cq_ci       [CQS];
-  logic      [     CQS-1:0] cq_phase;
-  logic                     active;
+  logic      [ CQN_W-1:0] cq_sel;
+  cq_state_t              cq_state;
+  logic                   cq_adv_valid;
+  logic      [ CQN_W-1:0] cq_adv_cqn;
+  logic                   cq_stall;
+  logic      [WIDX_W-1:0] cq_pi        [CQS];
+  logic      [WIDX_W-1:0] cq_ci        [CQS];
+  logic      [   CQS-1:0] cq_phase;
+  logic                   active;
 
-  logic                     aw_valid;
-  axi_aw_t                  aw;
-  logic                     w_valid;
-  axi_w_t                   w;
-  logic                     b_valid;
-  logic                     b_ready;
-  logic      [     B_W-1:0] b_owed;
+  logic                   aw_valid;
+  axi_aw_t                aw;
+  logic                   w_valid;
+  axi_w_t                 w;
+  logic                   b_valid;
+  logic                   b_ready;
+  logic      [   B_W-1:0] b_owed;
 
   always_comb begin
     cq_state          = '0;
@@ -205,31 +205,31 @@ module lyr_cmpl_order
   // completion is matched only while it is still inside.
   localparam int DEPTH = 8;
 
-  logic [SEQ_W-1:0]  aw_inside;
-  logic [SEQ_W-1:0]  w_inside;
-  logic [SEQ_W-1:0]  adv_inside;
-  logic              adv_cq;
-  logic [63:0]       slot_addr;
-  logic              slot_ok;
-  logic              data_ok;
-  logic              cq_ok;
-  logic              bound_ok;
-  logic              invent_ok;
+  logic [SEQ_W-1:0] aw_inside;
+  logic [SEQ_W-1:0] w_inside;
+  logic [SEQ_W-1:0] adv_inside;
+  logic             adv_cq;
+  logic [     63:0] slot_addr;
+  logic             slot_ok;
+  logic             data_ok;
+  logic             cq_ok;
+  logic             bound_ok;
+  logic             invent_ok;
 
-  assign aw_inside  = taken - addressed;
-  assign w_inside   = taken - written;
+  assign aw_inside = taken - addressed;
+  assign w_inside = taken - written;
   assign adv_inside = taken - advanced;
-  assign adv_cq     = cq_adv_cqn[0];
-  assign slot_addr  = BASE[adv_cq] + 64'(cq_pi[adv_cq][LOG_SIZE-1:0]) * CQE_BYTES;
+  assign adv_cq = cq_adv_cqn[0];
+  assign slot_addr = BASE[adv_cq] + 64'(cq_pi[adv_cq][LOG_SIZE-1:0]) * CQE_BYTES;
 
-  assign slot_ok    = !cq_adv_valid ||
+  assign slot_ok = !cq_adv_valid ||
       (cq_adv_cqn < CQN_W'(CQS) && aw.addr == slot_addr && entry.phase == cq_phase[adv_cq]);
-  assign data_ok    = !(seen && !w_matched && w_done && written == watch) ||
+  assign data_ok = !(seen && !w_matched && w_done && written == watch) ||
       (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe)));
-  assign cq_ok      = !(seen && !adv_matched && cq_adv_valid && advanced == watch) || adv_cq == watch_cq;
-  assign bound_ok   = aw_inside <= SEQ_W'(DEPTH) && w_inside <= SEQ_W'(DEPTH) &&
+  assign cq_ok = !(seen && !adv_matched && cq_adv_valid && advanced == watch) || adv_cq == watch_cq;
+  assign bound_ok = aw_inside <= SEQ_W'(DEPTH) && w_inside <= SEQ_W'(DEPTH) &&
       adv_inside <= SEQ_W'(DEPTH);
-  assign invent_ok  = !(aw_done && aw_inside == '0) && !(w_done && w_inside == '0) &&
+  assign invent_ok = !(aw_done && aw_inside == '0) && !(w_done && w_inside == '0) &&
       !(cq_adv_valid && adv_inside == '0);
 
   // ===========================================================================
@@ -252,12 +252,12 @@ module lyr_cmpl_order
   logic              adv_same_cap;
   logic              iss_same_cap;
   logic              slot_same_cap;
-  logic [ SEQ_W-1:0] seq_iss;
-  logic [ SEQ_W-1:0] seq_slot;
-  logic [ SEQ_W-1:0] seq_cap;
-  logic [ SEQ_W-1:0] seq_main;
-  logic [ SEQ_W-1:0] seq_skid;
-  logic [ SEQ_W-1:0] issued;
+  logic  [SEQ_W-1:0] seq_iss;
+  logic  [SEQ_W-1:0] seq_slot;
+  logic  [SEQ_W-1:0] seq_cap;
+  logic  [SEQ_W-1:0] seq_main;
+  logic  [SEQ_W-1:0] seq_skid;
+  logic  [SEQ_W-1:0] issued;
   logic              table_ok;
   logic              stage_ok;
   logic              count_ok;
@@ -282,7 +282,8 @@ module lyr_cmpl_order
   assign seq_skid      = seq_main + SEQ_W'(main_valid);
 
   function automatic logic stage_matches(input logic [WIDX_W-1:0] pi, input logic phase,
-                                         input logic [CQN_W-1:0] cqn, input logic [WIDX_W-1:0] ahead);
+                                         input logic [CQN_W-1:0] cqn,
+                                         input logic [WIDX_W-1:0] ahead);
     return cqn < CQN_W'(CQS) && pi == cq_pi[cqn[0]] + ahead && phase == !pi[LOG_SIZE];
   endfunction
 
@@ -299,22 +300,31 @@ module lyr_cmpl_order
   always_comb begin
     stage_ok = 1'b1;
     if (u_writer.iss_valid) begin
-      stage_ok &= stage_matches(u_writer.iss_pi, u_writer.iss_phase, u_writer.iss_cmpl.cqn,
-                                WIDX_W'(adv_same_iss));
+      stage_ok &= stage_matches(
+          u_writer.iss_pi, u_writer.iss_phase, u_writer.iss_cmpl.cqn, WIDX_W'(adv_same_iss)
+      );
       stage_ok &= u_writer.iss_mask == MASK && !u_writer.iss_size_max;
       stage_ok &= {u_writer.iss_addr_hi, 32'd0} + 64'(u_writer.iss_addr_lo) ==
           BASE[u_writer.iss_cmpl.cqn[0]] + 64'(u_writer.iss_pi & MASK) * CQE_BYTES;
       stage_ok &= u_writer.iss_addr_hi_inc == u_writer.iss_addr_hi + 32'd1;
     end
     if (u_writer.slot_valid) begin
-      stage_ok &= stage_matches(u_writer.slot_pi, u_writer.slot_phase, u_writer.slot_cmpl.cqn,
-                                WIDX_W'(adv_same_slot) + WIDX_W'(iss_same_slot));
+      stage_ok &= stage_matches(
+          u_writer.slot_pi,
+          u_writer.slot_phase,
+          u_writer.slot_cmpl.cqn,
+          WIDX_W'(adv_same_slot) + WIDX_W'(iss_same_slot)
+      );
       stage_ok &= u_writer.slot_mask == MASK && !u_writer.slot_size_max;
       stage_ok &= u_writer.slot_base == BASE[u_writer.slot_cmpl.cqn[0]];
     end
     if (u_writer.cap_valid) begin
-      stage_ok &= stage_matches(u_writer.cap_pi_next, !u_writer.cap_pi_next[LOG_SIZE], u_writer.cap_cmpl.cqn,
-                                WIDX_W'(adv_same_cap) + WIDX_W'(iss_same_cap) + WIDX_W'(slot_same_cap));
+      stage_ok &= stage_matches(
+          u_writer.cap_pi_next,
+          !u_writer.cap_pi_next[LOG_SIZE],
+          u_writer.cap_cmpl.cqn,
+          WIDX_W'(adv_same_cap) + WIDX_W'(iss_same_cap) + WIDX_W'(slot_same_cap)
+      );
       stage_ok &= u_writer.cap_phase == !u_writer.cap_pi[LOG_SIZE];
       stage_ok &= u_writer.cap_log_size == 5'(LOG_SIZE);
       stage_ok &= u_writer.cap_base == BASE[u_writer.cap_cmpl.cqn[0]];
@@ -337,13 +347,18 @@ module lyr_cmpl_order
       (!seen || adv_matched || SEQ_W'(watch - advanced) < SEQ_W'(taken - advanced)) &&
       (!adv_matched || w_matched || (written == watch && w_valid)) &&
       (!cq_adv_valid || !seen || advanced != watch || adv_matched || adv_cq == watch_cq) &&
-      (!u_writer.iss_valid || adv_matched || watched_is(seq_iss, u_writer.iss_cmpl)) &&
-      (!u_writer.slot_valid || adv_matched || watched_is(seq_slot, u_writer.slot_cmpl)) &&
-      (!u_writer.cap_valid || adv_matched || watched_is(seq_cap, u_writer.cap_cmpl)) &&
-      (!main_valid || adv_matched || watched_is(seq_main, main_cmpl)) &&
-      (!skid_valid || adv_matched || watched_is(seq_skid, u_writer.u_in_skid.skid_data)) &&
-      (!w_valid || !seen || written != watch || w_matched ||
-       (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe))));
+      (!u_writer.iss_valid || adv_matched || watched_is(
+      seq_iss, u_writer.iss_cmpl
+  )) && (!u_writer.slot_valid || adv_matched || watched_is(
+      seq_slot, u_writer.slot_cmpl
+  )) && (!u_writer.cap_valid || adv_matched || watched_is(
+      seq_cap, u_writer.cap_cmpl
+  )) && (!main_valid || adv_matched || watched_is(
+      seq_main, main_cmpl
+  )) && (!skid_valid || adv_matched || watched_is(
+      seq_skid, u_writer.u_in_skid.skid_data
+  )) && (!w_valid || !seen || written != watch || w_matched ||
+         (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe))));
 
 `ifdef FORMAL
   // the proof starts in reset

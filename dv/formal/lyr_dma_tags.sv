@@ -36,17 +36,17 @@ module lyr_dma_tags
   localparam int BANK_ADDR_W = REGION_W + BEAT_W - 1;
 
   localparam lyr_cfg_t CFG = '{
-      num_qp:        LYR_CFG.num_qp,
-      wqe_slots:     LYR_CFG.wqe_slots,
-      qp_slot_cap:   LYR_CFG.qp_slot_cap,
-      read_tags:     TAGS,
-      rob_regions:   REGIONS,
+      num_qp: LYR_CFG.num_qp,
+      wqe_slots: LYR_CFG.wqe_slots,
+      qp_slot_cap: LYR_CFG.qp_slot_cap,
+      read_tags: TAGS,
+      rob_regions: REGIONS,
       track_entries: LYR_CFG.track_entries,
-      psn_credits:   LYR_CFG.psn_credits,
-      rsp_queue:     LYR_CFG.rsp_queue,
-      frame_fifo:    LYR_CFG.frame_fifo,
-      checkout:      LYR_CFG.checkout,
-      num_cq:        LYR_CFG.num_cq
+      psn_credits: LYR_CFG.psn_credits,
+      rsp_queue: LYR_CFG.rsp_queue,
+      frame_fifo: LYR_CFG.frame_fifo,
+      checkout: LYR_CFG.checkout,
+      num_cq: LYR_CFG.num_cq
   };
 
   // ===========================================================================
@@ -63,20 +63,20 @@ module lyr_dma_tags
   logic                 dma_cmd_ready;
   logic                 load;
   logic                 open;
-  logic [    PAY_W-1:0] remaining;
+  logic     [PAY_W-1:0] remaining;
   logic                 make_inline;
-  logic [    PAY_W-1:0] pay_len;
-  logic [    PAY_W-1:0] wanted;
-  logic [    PAY_W-1:0] block_left;
-  logic [    PAY_W-1:0] read_len;
+  logic     [PAY_W-1:0] pay_len;
+  logic     [PAY_W-1:0] wanted;
+  logic     [PAY_W-1:0] block_left;
+  logic     [PAY_W-1:0] read_len;
   logic                 new_legal;
 
-  assign load        = !dma_cmd_valid || dma_cmd_ready;
+  assign load = !dma_cmd_valid || dma_cmd_ready;
   assign make_inline = new_inline && !open;
-  assign pay_len     = open ? remaining : new_pay;
-  assign wanted      = (PAY_W'(new_len) < pay_len) ? PAY_W'(new_len) : pay_len;
-  assign block_left  = PAY_W'(512) - PAY_W'(new_offset);
-  assign read_len    = (wanted < block_left) ? wanted : block_left;
+  assign pay_len = open ? remaining : new_pay;
+  assign wanted = (PAY_W'(new_len) < pay_len) ? PAY_W'(new_len) : pay_len;
+  assign block_left = PAY_W'(512) - PAY_W'(new_offset);
+  assign read_len = (wanted < block_left) ? wanted : block_left;
   assign new_legal   = new_valid && (make_inline ? (new_pay != '0 && new_pay <= PAY_W'(224)) :
       (pay_len != '0 && read_len != '0));
 
@@ -108,15 +108,15 @@ module lyr_dma_tags
 
   // Beats of different reads interleave freely, and each read returns all its
   // beats in order.
-  logic                ar_valid;
-  axi_ar_t             ar;
-  logic                r_valid;
-  axi_r_t              r;
-  logic                r_ready;
-  logic                ar_done;
-  logic                r_done;
-  logic [    TAGS-1:0] outstanding;
-  logic [  LEFT_W-1:0] left        [TAGS];
+  logic                 ar_valid;
+  axi_ar_t              ar;
+  logic                 r_valid;
+  axi_r_t               r;
+  logic                 r_ready;
+  logic                 ar_done;
+  logic                 r_done;
+  logic    [  TAGS-1:0] outstanding;
+  logic    [LEFT_W-1:0] left        [TAGS];
 
   assign ar_done = ar_valid && ar_ready;
   assign r_valid = r_go && outstanding[r_tag];
@@ -233,7 +233,6 @@ module lyr_dma_tags
   logic [   PKT_W-1:0] watch_slot;
   logic [   PKT_W-1:0] watch_tag;
   logic [  BEAT_W-1:0] watch_beat;
-  logic                watch_error;
   logic                probe_valid;
   logic [  BEAT_W-1:0] probe_beat;
   logic                probe_last;
@@ -257,7 +256,6 @@ module lyr_dma_tags
       watch_slot   <= '0;
       watch_tag    <= '0;
       watch_beat   <= '0;
-      watch_error  <= 1'b0;
       probe_valid  <= 1'b0;
       probe_beat   <= '0;
       probe_last   <= 1'b0;
@@ -306,11 +304,10 @@ module lyr_dma_tags
   logic           queue_ok;
 
   always_comb begin
-    tags_busy  = '0;
-    reads_open = (PKT_W + 1)'(u_issue.ar_count) +
-        (PKT_W + 1)'(u_issue.r1_valid && u_issue.r1_last);
+    tags_busy = '0;
+    reads_open = (PKT_W + 1)'(u_issue.ar_count) + (PKT_W + 1)'(u_issue.r1_valid && u_issue.r1_last);
     for (int tag = 0; tag < TAGS; tag++) begin
-      tags_busy  += (PKT_W + 1)'(!u_issue.tag_free[tag]);
+      tags_busy += (PKT_W + 1)'(!u_issue.tag_free[tag]);
       reads_open += (PKT_W + 1)'(outstanding[tag]);
     end
   end

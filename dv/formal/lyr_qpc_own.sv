@@ -20,17 +20,17 @@ module lyr_qpc_own
   localparam int QP_W = $clog2(QPS);
 
   localparam lyr_cfg_t CFG = '{
-      num_qp:        LYR_CFG.num_qp,
-      wqe_slots:     LYR_CFG.wqe_slots,
-      qp_slot_cap:   LYR_CFG.qp_slot_cap,
-      read_tags:     LYR_CFG.read_tags,
-      rob_regions:   LYR_CFG.rob_regions,
+      num_qp: LYR_CFG.num_qp,
+      wqe_slots: LYR_CFG.wqe_slots,
+      qp_slot_cap: LYR_CFG.qp_slot_cap,
+      read_tags: LYR_CFG.read_tags,
+      rob_regions: LYR_CFG.rob_regions,
       track_entries: LYR_CFG.track_entries,
-      psn_credits:   LYR_CFG.psn_credits,
-      rsp_queue:     LYR_CFG.rsp_queue,
-      frame_fifo:    LYR_CFG.frame_fifo,
-      checkout:      ENTRIES,
-      num_cq:        LYR_CFG.num_cq
+      psn_credits: LYR_CFG.psn_credits,
+      rsp_queue: LYR_CFG.rsp_queue,
+      frame_fifo: LYR_CFG.frame_fifo,
+      checkout: ENTRIES,
+      num_cq: LYR_CFG.num_cq
   };
 
   // ===========================================================================
@@ -43,20 +43,20 @@ module lyr_qpc_own
   // segmenter guarantee.
 
   logic     [CLIENTS-1:0] req_valid;
-  qpc_req_t               req       [CLIENTS];
+  qpc_req_t               req        [CLIENTS];
   logic     [CLIENTS-1:0] req_ready;
   logic     [CLIENTS-1:0] rsp_valid;
-  qpc_rsp_t               rsp       [CLIENTS];
+  qpc_rsp_t               rsp        [CLIENTS];
   logic                   active;
   logic                   ram_access;
 
   logic     [CLIENTS-1:0] pending;
-  qpc_op_e                pending_op[CLIENTS];
-  logic     [   QP_W-1:0] pending_qp[CLIENTS];
+  qpc_op_e                pending_op [CLIENTS];
+  logic     [   QP_W-1:0] pending_qp [CLIENTS];
   logic     [    QPS-1:0] owned;
   logic     [    QPS-1:0] owned_next;
   logic     [CLIENTS-1:0] accept;
-  qpc_op_e                new_op    [CLIENTS];
+  qpc_op_e                new_op     [CLIENTS];
   logic     [CLIENTS-1:0] new_legal;
 
   assign accept = req_valid & req_ready;
@@ -129,8 +129,8 @@ module lyr_qpc_own
   // checkout or check-in waits in the RAM stage.
   logic [ENTRIES-1:0] entry_valid;
   logic               in_flight;
-  logic [QPS-1:0]     held;
-  logic [QPS-1:0]     moving;
+  logic [    QPS-1:0] held;
+  logic [    QPS-1:0] moving;
   logic               unique_ok;
   logic               checkin_ok;
   logic               owner_ok;

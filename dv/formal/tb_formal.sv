@@ -6,16 +6,16 @@ module tb_formal;
 
   localparam int CYCLES = 20000;
 
-  logic       clk;
-  logic       rst_n;
-  logic       in_valid;
-  logic [3:0] in_data;
-  logic       out_ready;
-  logic [3:0] pick;
+  logic        clk;
+  logic        rst_n;
+  logic        in_valid;
+  logic [ 3:0] in_data;
+  logic        out_ready;
+  logic [ 3:0] pick;
 
-  logic [3:0] qpc_valid;
-  logic [3:0] qpc_write;
-  logic [1:0] qpc_qpn   [4];
+  logic [ 3:0] qpc_valid;
+  logic [ 3:0] qpc_write;
+  logic [ 1:0] qpc_qpn         [4];
 
   logic        cmpl_valid;
   logic        cmpl_cq;
@@ -26,35 +26,35 @@ module tb_formal;
   logic        cmpl_b_go;
   logic [ 6:0] cmpl_pick;
 
-  logic       dma_valid;
+  logic        dma_valid;
   logic [10:0] dma_pay;
-  logic       dma_inline;
-  logic [8:0] dma_offset;
-  logic [9:0] dma_len;
-  logic       dma_slot_free;
-  logic       dma_region_free;
-  logic [1:0] dma_new_slot;
-  logic [1:0] dma_open_slot;
-  logic [2:0] dma_new_region;
-  logic       dma_ar_ready;
-  logic       dma_r_go;
-  logic [1:0] dma_r_tag;
-  logic       dma_r_error;
-  logic [3:0] dma_pick;
+  logic        dma_inline;
+  logic [ 8:0] dma_offset;
+  logic [ 9:0] dma_len;
+  logic        dma_slot_free;
+  logic        dma_region_free;
+  logic [ 1:0] dma_new_slot;
+  logic [ 1:0] dma_open_slot;
+  logic [ 2:0] dma_new_region;
+  logic        dma_ar_ready;
+  logic        dma_r_go;
+  logic [ 1:0] dma_r_tag;
+  logic        dma_r_error;
+  logic [ 3:0] dma_pick;
 
-  logic       axi_dma_new;
-  logic [4:0] axi_dma_id;
-  logic       axi_wqe_new;
-  logic [4:0] axi_wqe_id;
-  logic [3:0] axi_len;
-  logic       axi_arready;
-  logic       axi_r_new;
-  logic [5:0] axi_r_id;
-  logic [7:0] axi_r_data;
-  logic       axi_r_last;
-  logic       axi_dma_ready;
-  logic       axi_wqe_ready;
-  logic [3:0] axi_pick;
+  logic        axi_dma_new;
+  logic [ 4:0] axi_dma_id;
+  logic        axi_wqe_new;
+  logic [ 4:0] axi_wqe_id;
+  logic [ 3:0] axi_len;
+  logic        axi_arready;
+  logic        axi_r_new;
+  logic [ 5:0] axi_r_id;
+  logic [ 7:0] axi_r_data;
+  logic        axi_r_last;
+  logic        axi_dma_ready;
+  logic        axi_wqe_ready;
+  logic [ 3:0] axi_pick;
 
   lyr_fifo_order #(
       .DEPTH(3)
@@ -80,7 +80,17 @@ module tb_formal;
 
   lyr_qpc_own #(
       .ENTRIES(2)
-  ) u_qpc_own (
+  ) u_qpc_own2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(qpc_valid),
+      .new_write(qpc_write),
+      .new_qpn  (qpc_qpn)
+  );
+
+  lyr_qpc_own #(
+      .ENTRIES(3)
+  ) u_qpc_own3 (
       .clk      (clk),
       .rst_n    (rst_n),
       .new_valid(qpc_valid),
@@ -146,14 +156,14 @@ module tb_formal;
 
   // Each run of 200 cycles watches a new transfer, with resets between runs.
   initial begin
-    rst_n     = 1'b0;
-    in_valid  = 1'b0;
-    in_data   = '0;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_data = '0;
     out_ready = 1'b0;
-    pick      = '0;
+    pick = '0;
     qpc_valid = '0;
     qpc_write = '0;
-    qpc_qpn   = '{default: '0};
+    qpc_qpn = '{default: '0};
     {cmpl_valid, cmpl_cq, cmpl_wqe, cmpl_consume, cmpl_aw_ready, cmpl_w_ready, cmpl_b_go, cmpl_pick} = '0;
     {dma_valid, dma_pay, dma_inline, dma_offset, dma_len, dma_slot_free, dma_region_free} = '0;
     {axi_dma_new, axi_dma_id, axi_wqe_new, axi_wqe_id, axi_len, axi_arready, axi_pick} = '0;
@@ -170,14 +180,14 @@ module tb_formal;
       qpc_write = 4'($urandom);
       for (int client = 0; client < 4; client++) qpc_qpn[client] = 2'($urandom);
 
-      cmpl_valid    = $urandom_range(0, 2) != 0;
-      cmpl_cq       = 1'($urandom);
-      cmpl_wqe      = 16'($urandom);
-      cmpl_consume  = 2'($urandom) & 2'($urandom);
-      cmpl_aw_ready = $urandom_range(0, 3) != 0;
-      cmpl_w_ready  = $urandom_range(0, 3) != 0;
-      cmpl_b_go     = 1'($urandom);
-      cmpl_pick     = 7'($urandom);
+      cmpl_valid      = $urandom_range(0, 2) != 0;
+      cmpl_cq         = 1'($urandom);
+      cmpl_wqe        = 16'($urandom);
+      cmpl_consume    = 2'($urandom) & 2'($urandom);
+      cmpl_aw_ready   = $urandom_range(0, 3) != 0;
+      cmpl_w_ready    = $urandom_range(0, 3) != 0;
+      cmpl_b_go       = 1'($urandom);
+      cmpl_pick       = 7'($urandom);
 
       dma_valid       = 1'($urandom);
       dma_pay         = 11'($urandom_range(0, 1500));
@@ -195,19 +205,19 @@ module tb_formal;
       dma_r_error     = $urandom_range(0, 15) == 0;
       dma_pick        = 4'($urandom);
 
-      axi_dma_new   = $urandom_range(0, 2) != 0;
-      axi_dma_id    = 5'($urandom);
-      axi_wqe_new   = $urandom_range(0, 2) != 0;
-      axi_wqe_id    = 5'($urandom);
-      axi_len       = 4'($urandom);
-      axi_arready   = $urandom_range(0, 3) != 0;
-      axi_r_new     = 1'($urandom);
-      axi_r_id      = 6'($urandom);
-      axi_r_data    = 8'($urandom);
-      axi_r_last    = 1'($urandom);
-      axi_dma_ready = $urandom_range(0, 3) != 0;
-      axi_wqe_ready = $urandom_range(0, 3) != 0;
-      axi_pick      = 4'($urandom);
+      axi_dma_new     = $urandom_range(0, 2) != 0;
+      axi_dma_id      = 5'($urandom);
+      axi_wqe_new     = $urandom_range(0, 2) != 0;
+      axi_wqe_id      = 5'($urandom);
+      axi_len         = 4'($urandom);
+      axi_arready     = $urandom_range(0, 3) != 0;
+      axi_r_new       = 1'($urandom);
+      axi_r_id        = 6'($urandom);
+      axi_r_data      = 8'($urandom);
+      axi_r_last      = 1'($urandom);
+      axi_dma_ready   = $urandom_range(0, 3) != 0;
+      axi_wqe_ready   = $urandom_range(0, 3) != 0;
+      axi_pick        = 4'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;
