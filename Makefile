@@ -114,10 +114,15 @@ FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.s
 # the proofs get a short one.
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@status=0; \
+	@status=0; pids=""; \
 	for proof in $(FORMAL_PROOFS); do \
 	    name=$$(basename $$proof .sby); \
-	    TMPDIR=/tmp sby -f --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 || status=1; \
+	    TMPDIR=/tmp sby -f --prefix $(FORMAL_DIR)/$$name $$proof > $(FORMAL_DIR)/$$name.log 2>&1 & \
+	    pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for proof in $(FORMAL_PROOFS); do \
+	    name=$$(basename $$proof .sby); \
 	    grep -h "DONE" $(FORMAL_DIR)/$$name.log || { echo "formal: $$name did not run"; status=1; }; \
 	done; \
 	exit $$status
