@@ -16,6 +16,7 @@ rtl/lyr_wqe_prefetch_wait.sv
 rtl/lyr_wqe_prefetch_stream.sv
 rtl/lyr_wqe_prefetch_decide.sv
 rtl/lyr_wqe_prefetch_drain.sv
+rtl/lyr_wqe_prefetch_fetch.sv
 rtl/lyr_wqe_prefetch.sv
 rtl/lyr_qpc_store.sv
 rtl/lyr_seg_pkg.sv

@@ -77,7 +77,6 @@ module lyr_wqe_prefetch
   localparam int READY = 8;
   localparam int READY_W = $clog2(READY + 1);
   localparam int WQE_MAX = 4;
-  localparam int FETCH_IDS = 4;
   localparam int FID_W = 2;
   localparam int RING_W = 128;
   localparam int BASE_W = 56;
@@ -286,49 +285,26 @@ module lyr_wqe_prefetch
   // Fetches in flight
   // ===========================================================================
 
-  logic [FETCH_IDS-1:0] fetch_busy;
-  logic [FETCH_IDS-1:0] fetch_stale;
-  logic [FETCH_IDS-1:0] fetch_drain;
-  logic [QPN_W-1:0]     fetch_qpn    [FETCH_IDS];
-  logic [SL_W-1:0]      fetch_slot   [FETCH_IDS][WQE_MAX];
-  logic [2:0]           fetch_count      [FETCH_IDS];
-  logic [2:0]           fetch_beat   [FETCH_IDS];
   logic                 id_any;
   logic [FID_W-1:0]     id_pick;
-
-  always_comb begin
-    id_any  = 1'b0;
-    id_pick = '0;
-    for (int k = FETCH_IDS - 1; k >= 0; k--) begin
-      if (!fetch_busy[k]) begin
-        id_any  = 1'b1;
-        id_pick = FID_W'(k);
-      end
-    end
-  end
-
-  // returned fetches wait here for the pipeline
-  logic                           done_valid;
-  logic [FID_W-1:0]               done_fid;
-  logic                           done_ready;
-  logic                           done_push;
-  logic                           done_in_ready;
-  logic [$clog2(FETCH_IDS+1)-1:0] done_count;
-
-  lyr_fifo #(
-      .T    (logic [FID_W-1:0]),
-      .DEPTH(FETCH_IDS)
-  ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_push),
-      .in_data  (in_r.id[FID_W-1:0]),
-      .in_ready (done_in_ready),
-      .out_valid(done_valid),
-      .out_data (done_fid),
-      .out_ready(done_ready),
-      .count    (done_count)
-  );
+  logic                 done_valid;
+  logic [FID_W-1:0]     done_fid;
+  logic [QPN_W-1:0]     done_qpn;
+  logic                 done_ready;
+  logic                 ar_push;
+  logic                 fetch_end;
+  logic                 done_stale;
+  logic                 done_drain;
+  logic [SL_W-1:0]      stale_slot [WQE_MAX];
+  logic [WQE_MAX-1:0]   stale_mask;
+  logic                 buf_we;
+  logic [SL_W:0]        buf_waddr;
+  logic                 cnt_we;
+  logic                 valid_we;
+  logic [SL_W-1:0]      r_slot;
+  logic [2:0]           r_count;
+  logic [1:0]           r_op;
+  logic                 fetch_active;
 
   // ===========================================================================
   // Stage 0: pick one operation
@@ -383,7 +359,7 @@ module lyr_wqe_prefetch
   assign src_ram = SOURCES'(1 << OP_CFG) | SOURCES'(1 << OP_DB) | SOURCES'(1 << OP_FETCH)
       | SOURCES'(1 << OP_FLUSH);
 
-  assign src_qpn[OP_DONE]  = fetch_qpn[done_fid];
+  assign src_qpn[OP_DONE]  = done_qpn;
   assign src_qpn[OP_REL]   = in_rel.rel.qpn;
   assign src_qpn[OP_CFG]   = in_cfg.qpn;
   assign src_qpn[OP_DB]    = in_db.qpn;
@@ -679,9 +655,7 @@ module lyr_wqe_prefetch
   logic is_seg_rel;
   logic is_drain_rel;
   logic is_done;
-  logic done_drain;
   logic is_drop;
-  logic done_stale;
   logic query_cap;
   logic query_free;
 
@@ -695,39 +669,9 @@ module lyr_wqe_prefetch
   assign is_done      = s3_valid & (s3_kind == OP_DONE);
   assign is_drop      = is_cfg | s3_flush;
   assign flush_done   = s3_flush;
-  assign done_stale   = fetch_stale[s3_fid];
-  assign done_drain   = fetch_drain[s3_fid];
 
-  // fetch request
-  axi_ar_t                        ar_in;
-  logic                           ar_push;
-  logic                           ar_in_ready;
-  logic [$clog2(FETCH_IDS+1)-1:0] ar_count;
-
-  assign ar_push = is_fetch & (s3_n != '0);
-
-  always_comb begin
-    ar_in      = '0;
-    ar_in.id   = AXI_ID_WQE_BASE + AXI_ID_W'(s3_fid);
-    ar_in.addr = s3_addr;
-    ar_in.len  = 8'({s3_n, 1'b0} - 4'd1);
-    ar_in.user = '0;
-  end
-
-  lyr_fifo #(
-      .T    (axi_ar_t),
-      .DEPTH(FETCH_IDS)
-  ) u_ar_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ar_push),
-      .in_data  (ar_in),
-      .in_ready (ar_in_ready),
-      .out_valid(ar_valid),
-      .out_data (ar),
-      .out_ready(ar_ready),
-      .count    (ar_count)
-  );
+  assign ar_push   = is_fetch & (s3_n != '0);
+  assign fetch_end = (is_fetch & (s3_n == '0)) | is_done;
 
   // fetch needed again, and waiters woken
   logic             commit_need;
@@ -772,68 +716,50 @@ module lyr_wqe_prefetch
     end
   end
 
-  // fetch entries
-  logic [2:0]       r_beat;
-  logic [FID_W-1:0] r_fid;
-  logic             r_take;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_busy  <= '0;
-      fetch_stale <= '0;
-      fetch_drain <= '0;
-    end else begin
-      if (ar_push) fetch_drain[s3_fid] <= s3_drain;
-      if (grant[OP_FETCH]) begin
-        fetch_busy[id_pick]  <= 1'b1;
-        fetch_stale[id_pick] <= 1'b0;
-      end
-      if (is_fetch && s3_n == '0) fetch_busy[s3_fid] <= 1'b0;
-      if (is_done) fetch_busy[s3_fid] <= 1'b0;
-      for (int k = 0; k < FETCH_IDS; k++) begin
-        if (is_drop && fetch_busy[k] && fetch_qpn[k] == s3_qpn) fetch_stale[k] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant[OP_FETCH]) fetch_qpn[id_pick] <= in_fetch.qpn;
-    if (ar_push) begin
-      fetch_count[s3_fid] <= s3_n;
-      fetch_beat[s3_fid]  <= '0;
-      for (int j = 0; j < WQE_MAX; j++) fetch_slot[s3_fid][j] <= ready_slot[j];
-    end
-    if (r_take) fetch_beat[r_fid] <= r_beat + 1'b1;
-  end
-
   // ===========================================================================
-  // Read data
+  // Fetches and read data
   // ===========================================================================
 
-  logic [SL_W-1:0]   r_slot;
-  logic              buf_we;
-  logic [SL_W:0]     buf_waddr;
-  logic [7:0]        r_count_byte;
-  logic [2:0]        r_count;
-  logic [7:0]        r_op_byte;
-  logic [1:0]        r_op;
-
-  assign r_take       = in_r_valid;
-  assign r_fid        = in_r.id[FID_W-1:0];
-  assign r_beat       = fetch_beat[r_fid];
-  assign r_slot       = fetch_slot[r_fid][r_beat[2:1]];
-  assign buf_we       = r_take & ~fetch_stale[r_fid];
-  assign buf_waddr    = {r_slot, r_beat[0]};
-  assign done_push    = r_take & in_r.last;
-
-  // slot_count of a WQE, 0 read as 1 and anything past 4 as 4
-  assign r_count_byte = in_r.data[23:16];
-  assign r_count = (r_count_byte == 8'd0) ? 3'd1
-      : (r_count_byte > 8'(WQE_MAX)) ? 3'(WQE_MAX) : r_count_byte[2:0];
-
-  // opcode for flush records, unknown values reported as Send
-  assign r_op_byte = in_r.data[7:0];
-  assign r_op      = (r_op_byte <= 8'd2) ? r_op_byte[1:0] : 2'd0;
+  lyr_wqe_prefetch_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active      (fetch_active),
+      .id_any      (id_any),
+      .id_pick     (id_pick),
+      .issue_en    (grant[OP_FETCH]),
+      .issue_qpn   (in_fetch.qpn),
+      .commit_fid  (s3_fid),
+      .req_en      (ar_push),
+      .req_addr    (s3_addr),
+      .req_n       (s3_n),
+      .req_drain   (s3_drain),
+      .req_slot    (ready_slot),
+      .end_en      (fetch_end),
+      .commit_stale(done_stale),
+      .commit_drain(done_drain),
+      .commit_slot (stale_slot),
+      .commit_mask (stale_mask),
+      .drop_en     (is_drop),
+      .drop_qpn    (s3_qpn),
+      .ar_valid    (ar_valid),
+      .ar          (ar),
+      .ar_ready    (ar_ready),
+      .r_valid     (in_r_valid),
+      .r           (in_r),
+      .buf_we      (buf_we),
+      .buf_waddr   (buf_waddr),
+      .cnt_we      (cnt_we),
+      .valid_we    (valid_we),
+      .data_slot   (r_slot),
+      .data_count  (r_count),
+      .data_op     (r_op),
+      .done_valid  (done_valid),
+      .done_fid    (done_fid),
+      .done_qpn    (done_qpn),
+      .done_ready  (done_ready)
+  );
 
   // ===========================================================================
   // Slot table
@@ -848,12 +774,7 @@ module lyr_wqe_prefetch
   logic [SLOTS-1:0]   slot_announced;
   logic [SLOTS-1:0]   slot_drain;
   logic [1:0]         slot_op             [SLOTS];
-  logic [WQE_MAX-1:0] stale_mask;
   logic               slots_active;
-
-  always_comb begin
-    for (int j = 0; j < WQE_MAX; j++) stale_mask[j] = 3'(j) < fetch_count[s3_fid];
-  end
 
   lyr_wqe_prefetch_slots #(
       .CFG(CFG)
@@ -896,15 +817,15 @@ module lyr_wqe_prefetch
       .pos_head_announce  (s3_has_work),
       .stale_en           (is_done & done_stale),
       .stale_fid          (s3_fid),
-      .stale_slot         (fetch_slot[s3_fid]),
+      .stale_slot         (stale_slot),
       .stale_mask         (stale_mask),
       .announce_en        (is_done & ~done_stale & s3_announce),
       .announce_slot      (s3_head_slot),
-      .cnt_we             (buf_we & ~r_beat[0]),
+      .cnt_we             (cnt_we),
       .cnt_slot           (r_slot),
       .cnt_value          (r_count),
       .op_value           (r_op),
-      .valid_we           (buf_we & r_beat[0]),
+      .valid_we           (valid_we),
       .valid_slot         (r_slot),
       .wake_valid         (reserve_wake_valid),
       .wake_qpn           (reserve_wake_qpn),
@@ -1033,8 +954,8 @@ module lyr_wqe_prefetch
   end
 
   assign active = in_db_valid | in_cfg_valid | in_flush_valid | in_fetch_valid | in_rel_valid | in_head_valid
-      | in_r_valid | s1_valid | s2_valid | s3_valid | commit_q | done_valid | (|fetch_busy)
-      | ar_valid | work_upd_valid | fetch_need_valid | stream_active | slots_active | wait_active
+      | in_r_valid | s1_valid | s2_valid | s3_valid | commit_q | fetch_active | work_upd_valid
+      | fetch_need_valid | stream_active | slots_active | wait_active
       | drain_active;
 
   // ===========================================================================
@@ -1047,43 +968,6 @@ module lyr_wqe_prefetch
   assert property (@(posedge clk) disable iff (!rst_n)
       (!s1_valid || s1_qpn == s1_op.qpn) && (!s2_valid || s2_qpn == s2_op.qpn))
   else $error("lyr_wqe_prefetch: stage QP copies differ from the stages");
-  a_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid |-> 13'(ar.addr[11:0]) + (13'(ar.len) + 13'd1) * 13'd32 <= 13'd4096)
-  else $error("lyr_wqe_prefetch: WQE fetch crosses 4 KB");
-  a_ar_len :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar.len[0] && ar.len < 8'd8)
-  else $error("lyr_wqe_prefetch: WQE fetch length");
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && !ar_ready |=> ar_valid && $stable(
-      ar
-  ))
-  else $error("lyr_wqe_prefetch: AR changed under backpressure");
-  a_ar_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ar_count) <= $countones(fetch_busy))
-  else $error("lyr_wqe_prefetch: more fetch requests queued than in flight");
-  a_done_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(done_count) <= $countones(fetch_busy))
-  else $error("lyr_wqe_prefetch: more returned fetches than in flight");
-  a_r_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) in_r_valid |-> in_r.resp == 2'b00)
-  else $error("lyr_wqe_prefetch: error response on a WQE fetch");
-  a_ar_space :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> ar_in_ready)
-  else $error("lyr_wqe_prefetch: AR queue overflow");
-  a_done_space :
-  assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_in_ready)
-  else $error("lyr_wqe_prefetch: returned-fetch queue overflow");
-  a_r_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_r_valid |-> in_r.id[AXI_ID_W-1:FID_W] == AXI_ID_WQE_BASE[AXI_ID_W-1:FID_W]
-      && fetch_busy[r_fid])
-  else $error("lyr_wqe_prefetch: read data for no fetch in flight");
-  a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_r_valid |-> in_r.last == (r_beat == {fetch_count[r_fid][1:0] - 2'd1, 1'b1}))
-  else $error("lyr_wqe_prefetch: read burst length differs from the fetch");
   a_cfg_held :
   assert property (@(posedge clk) disable iff (!rst_n) in_cfg_valid |-> ring_cfg_valid)
   else $error("lyr_wqe_prefetch: ring_cfg withdrawn before it was taken");

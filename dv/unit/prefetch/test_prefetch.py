@@ -21,6 +21,7 @@ SOURCES = [
     "rtl/lyr_wqe_prefetch_stream.sv",
     "rtl/lyr_wqe_prefetch_decide.sv",
     "rtl/lyr_wqe_prefetch_drain.sv",
+    "rtl/lyr_wqe_prefetch_fetch.sv",
     "rtl/lyr_wqe_prefetch.sv",
 ]
 
@@ -80,6 +81,13 @@ def unpack_flush_rec(value):
 
 class TestFailure(Exception):
     pass
+
+
+def signal(dut, path):
+    handle = dut
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return handle
 
 
 def check(condition, message):
@@ -623,10 +631,10 @@ class Harness:
         for _ in range(16):
             await self.step()
         if dut.active.value:
-            parts = ("slots_active", "wait_active", "stream_active", "drain_active", "commit_q", "fetch_busy", "fetch_stale",
-                     "ar_valid", "done_valid", "in_r_valid", "s1_valid", "in_fetch_valid", "src_valid", "src_elig",
-                     "done_fid", "done_count", "pick_any")
-            states = ", ".join(f"{name} {getattr(dut, name).value}" for name in parts)
+            parts = ("slots_active", "wait_active", "stream_active", "drain_active", "commit_q", "u_fetch.fetch_busy",
+                     "u_fetch.fetch_stale", "ar_valid", "done_valid", "in_r_valid", "s1_valid", "in_fetch_valid",
+                     "src_valid", "src_elig", "done_fid", "u_fetch.done_count", "pick_any")
+            states = ", ".join(f"{name} {signal(dut, name).value}" for name in parts)
             raise TestFailure(f"prefetch still active 16 cycles after the last transfer ({states})")
         check(int(dut.u_slots.free_count.value) == SLOTS, f"{int(dut.u_slots.free_count.value)} slots free at idle")
 
