@@ -285,26 +285,26 @@ module lyr_wqe_prefetch
   // Fetches in flight
   // ===========================================================================
 
-  logic                 id_any;
-  logic [FID_W-1:0]     id_pick;
-  logic                 done_valid;
-  logic [FID_W-1:0]     done_fid;
-  logic [QPN_W-1:0]     done_qpn;
-  logic                 done_ready;
-  logic                 ar_push;
-  logic                 fetch_end;
-  logic                 done_stale;
-  logic                 done_drain;
-  logic [SL_W-1:0]      stale_slot [WQE_MAX];
-  logic [WQE_MAX-1:0]   stale_mask;
-  logic                 buf_we;
-  logic [SL_W:0]        buf_waddr;
-  logic                 cnt_we;
-  logic                 valid_we;
-  logic [SL_W-1:0]      r_slot;
-  logic [2:0]           r_count;
-  logic [1:0]           r_op;
-  logic                 fetch_active;
+  logic               id_any;
+  logic [FID_W-1:0]   id_pick;
+  logic               done_valid;
+  logic [FID_W-1:0]   done_fid;
+  logic [QPN_W-1:0]   done_qpn;
+  logic               done_ready;
+  logic               ar_push;
+  logic               fetch_end;
+  logic               done_stale;
+  logic               done_drain;
+  logic [SL_W-1:0]    stale_slot [WQE_MAX];
+  logic [WQE_MAX-1:0] stale_mask;
+  logic               buf_we;
+  logic [SL_W:0]      buf_waddr;
+  logic               cnt_we;
+  logic               valid_we;
+  logic [SL_W-1:0]    r_slot;
+  logic [2:0]         r_count;
+  logic [1:0]         r_op;
+  logic               fetch_active;
 
   // ===========================================================================
   // Stage 0: pick one operation
