@@ -764,4 +764,67 @@ module lyr_rnic_tx
   assign m_axi_rready = axi_rready & run;
   assign m_axi_bready = axi_bready & run;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Hold acknowledgement bound. A hold of either owner is acknowledged within
+  // the bound, counting only cycles in which the segmenter's outputs and the
+  // completion path move, because a stalled MAC or CQ can delay it without end.
+  localparam int HOLD_ACK_BOUND = 96;
+
+  logic             pipe_stall;
+  logic             rtx_hold_wait;
+  logic [QPN_W-1:0] rtx_hold_qpn;
+  int unsigned      rtx_hold_cycles;
+  logic             regs_hold_wait;
+  logic [QPN_W-1:0] regs_hold_qpn;
+  int unsigned      regs_hold_cycles;
+
+  assign pipe_stall = (hdr_valid && !hdr_ready) || (dma_cmd_valid && !dma_cmd_ready)
+      || (inl_valid && !inl_ready) || (iss_valid && !iss_ready) || (cmpl_valid && !cmpl_ready);
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      rtx_hold_wait    <= 1'b0;
+      rtx_hold_qpn     <= '0;
+      rtx_hold_cycles  <= '0;
+      regs_hold_wait   <= 1'b0;
+      regs_hold_qpn    <= '0;
+      regs_hold_cycles <= '0;
+    end else begin
+      if (hold_valid[HOLD_RTX] && hold[HOLD_RTX].set) begin
+        rtx_hold_wait   <= 1'b1;
+        rtx_hold_qpn    <= hold[HOLD_RTX].qpn;
+        rtx_hold_cycles <= '0;
+      end else if (rtx_hold_wait) begin
+        if (iss_valid && iss.kind == ISS_HOLD_ACK && iss.qpn == rtx_hold_qpn) rtx_hold_wait <= 1'b0;
+        if (!pipe_stall) rtx_hold_cycles <= rtx_hold_cycles + 1;
+      end
+
+      if (hold_valid[HOLD_REGS] && hold[HOLD_REGS].set) begin
+        regs_hold_wait   <= 1'b1;
+        regs_hold_qpn    <= hold[HOLD_REGS].qpn;
+        regs_hold_cycles <= '0;
+      end else if (regs_hold_wait) begin
+        if (regs_hold_ack_valid && regs_hold_ack_qpn == regs_hold_qpn) regs_hold_wait <= 1'b0;
+        if (!pipe_stall) regs_hold_cycles <= regs_hold_cycles + 1;
+      end
+    end
+  end
+
+  a_rtx_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      rtx_hold_wait |-> rtx_hold_cycles <= HOLD_ACK_BOUND)
+  else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the retransmit unit in %0d cycles",
+      rtx_hold_qpn, HOLD_ACK_BOUND);
+
+  a_regs_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      regs_hold_wait |-> regs_hold_cycles <= HOLD_ACK_BOUND)
+  else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the registers in %0d cycles",
+      regs_hold_qpn, HOLD_ACK_BOUND);
+`endif
+
 endmodule
