@@ -950,6 +950,13 @@ per retired message. A NAK at the head of the ACK queue holds it for its hold wa
 plus its retirement walk, a QP context read and the prefetch flush. A full CQ stops the ACK path until
 software frees an entry.
 
+A hold of a QP, by the retransmit unit or by the registers, is acknowledged within 96 cycles, not counting
+cycles in which the segmenter's outputs or the completion path are stalled. The pipeline model bounds it at 18
+and 14 cycles for its own latencies (Protocol models of go-back-N recovery, section 3.3). The RTL adds the
+QP's packet in flight and the grants that can wait ahead of the acknowledgement, so the bound is a margin over
+that sum and not a derived figure. The top level asserts it, and the longest seen in the recovery tests is 31
+cycles.
+
 11. Ordering and contention
 ===========================
 
