@@ -143,6 +143,24 @@ enough. Issue records are applied before the next ACK record. An ACK retires eve
 covers, one per cycle, and each retired entry becomes a completion. A Read retires only when its last
 response has been reported. The completion writer writes CQEs in order per QP with AWID 0.
 
+Every Read request has a tracking entry of its own, so the unit counts each QP's outstanding Read requests
+and keeps the scheduler's Read gate for ``max_rd``. A request that does not end its WQE completes nothing when
+it retires.
+
+The unit is split by task. ``lyr_rtx_select`` holds the input queues, chooses the next record (configuration,
+then issue records, then ACK records, then flush records and timer expiries) and runs the hold of the QP under
+recovery. ``lyr_rtx`` is the engine, with the QP table, the tracking pool and the retirement walk
+(``lyr_rtx_walk``). ``lyr_rtx_rows`` computes the row updates, ``lyr_rtx_recover`` the rewind, error and reset
+moves of a held QP, and ``lyr_rtx_notify`` the timer commands, the scheduler's block and gate messages and the
+statistics. ``lyr_rtx_timer`` keeps one deadline per QP in a RAM of its own, so that its scanner never takes
+the QP table's single port from the engine, with an armed bitmap in flops and a tick counter that runs only
+while a timer is armed.
+
+The prefetch unit serves the three flush modes. A rewind refetches and sends again, an error flush refetches
+in flush mode and turns every complete WQE into a flush record (``lyr_wqe_prefetch_drain``), and a reset
+flush stops fetching until the QP is configured again. A flush record goes to the retransmit unit with no QP
+context access, which completes it with the recorded cause or as flushed.
+
 5. Memories
 ===========
 
@@ -170,6 +188,8 @@ The memories and their macro mapping are listed in the following table.
 | Tracking pool       | Retransmit        | 5,120 x 78     | 1     | 6 x fakeram7_2048x39            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Tracking links      | Retransmit        | 5,120 x 13     | 1     | 3 x fakeram7_2048x39            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Timer deadlines     | Retransmit        | 1,024 x 38     | 1     | 1 x fakeram7_2048x39            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 
 The QP context RAM is single-ported and has no write mask. The checkout buffer holds the current word of
