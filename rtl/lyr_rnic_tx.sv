@@ -646,6 +646,7 @@ module lyr_rnic_tx
       .ack_valid       (ack_valid),
       .ack             (ack),
       .ack_ready       (ack_ready),
+      .cq_stall        (cq_stall),
       .rd_err_valid    (rd_err_valid),
       .rd_err          (rd_err),
       .rd_err_ready    (rd_err_ready),

@@ -39,6 +39,9 @@ module lyr_rtx
     input  ack_rec_t ack,
     output logic     ack_ready,
 
+    // completion writer waiting on a full CQ
+    input logic cq_stall,
+
     input  logic    rd_err_valid,
     input  rd_err_t rd_err,
     output logic    rd_err_ready,
@@ -417,6 +420,7 @@ module lyr_rtx
       .entry_avail    (entry_avail),
       .room           (room),
       .cmpl_room      (cmpl_room),
+      .ack_stall      (cq_stall),
       .flush_rec_valid(flush_rec_valid),
       .flush_rec_qpn  (flush_rec.qpn),
       .take_cfg       (take_cfg),

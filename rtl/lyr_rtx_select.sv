@@ -62,6 +62,7 @@ module lyr_rtx_select
     input logic entry_avail,
     input logic room,
     input logic cmpl_room,
+    input logic ack_stall,
     input logic flush_rec_valid,
     input logic [QPN_W-1:0] flush_rec_qpn,
     output logic take_cfg,
@@ -235,7 +236,7 @@ module lyr_rtx_select
   assign want_cfg = cfg_head_valid && cfg_move;
   assign want_err = err_head_valid;
   assign want_fire = fire_head_valid && fire_ack;
-  assign want_nak = ack_head_valid && (ack_is_nak && nak_known || ack_implied);
+  assign want_nak = ack_head_valid && !ack_stall && (ack_is_nak && nak_known || ack_implied);
 
   always_comb begin
     start_qpn = ack_head.qpn;
@@ -269,7 +270,8 @@ module lyr_rtx_select
   // before the next acknowledgement. The one exception is an append with no
   // free entry, which lets acknowledgements free some. A recovery source
   // stays at the head of its queue until its QP is held, and only issue
-  // records pass it, because they bring the hold acknowledgement.
+  // records pass it, because they bring the hold acknowledgement. Nothing
+  // from the ACK queue acts while a completion waits on a full CQ.
 
   logic take_iss;
   logic iss_read;
@@ -287,14 +289,15 @@ module lyr_rtx_select
   assign take_extend = take_iss && iss_read;
   assign take_live = take_iss && iss_head.kind == ISS_REPLAY && !iss_read;
   assign take_other = take_iss && iss_head.kind == ISS_HOLD_ACK;
-  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready;
+  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready
+      && !(rec_nak && ack_stall);
   assign take_fire = pick && room && !take_cfg && !take_iss && !take_rec && fire_head_valid
       && !fire_ack;
   assign take_flush = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
       && flush_rec_valid && cmpl_room;
 
   assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
-      && !take_flush && ack_head_valid;
+      && !take_flush && ack_head_valid && !ack_stall;
   assign take_ack = ack_free && !ack_is_nak && !ack_implied;
   assign take_junk = ack_free && ack_is_nak && !nak_known && !ack_implied;
 

@@ -636,6 +636,7 @@ class Bench:
         for channel in self.channels:
             channel.valid.value = 0
         dut.cmpl_ready.value = 0
+        dut.cq_stall.value = 0
         dut.glb_cfg.value = 0
         dut.qpc_req_ready.value = 0
         dut.qpc_rsp_valid.value = 0
@@ -1514,6 +1515,42 @@ async def test_completion_stall(dut):
     bench.ack.queue.append({"qpn": 12, "psn": qp.psn - 1})
     await bench.drain(2000)
     assert bench.got.get(12, 0) == 28
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_cq_stall_holds_records(dut):
+    """While the completion writer waits on a full CQ, no ACK or NAK record acts."""
+    bench = Bench(dut, 29)
+    await bench.start()
+    qp = Requester(bench, 14, 6, 7000)
+    qp.configure()
+    await bench.run(5)
+    for _ in range(6):
+        qp.message(WQE_SEND, 1)
+    await bench.drain(200)
+    set_live_psn(bench, 14, qp.psn)
+
+    # an ACK and a sequence error NAK behind it, both held by the stall
+    stall = [1]
+
+    def drive_stall():
+        dut.cq_stall.value = stall[0]
+
+    bench.on_cycle = drive_stall
+    bench.ack.queue.append({"qpn": 14, "psn": 7001})
+    bench.ack.queue.append({"qpn": 14, "psn": 7004, "syndrome": SYN_NAK_SEQ})
+    await bench.run(300)
+    assert bench.got.get(14, 0) == 0
+    assert bench.credits == 0
+    assert not bench.holds, f"hold asked for during the stall: {bench.holds}"
+    assert not bench.rewinds
+
+    stall[0] = 0
+    done = await bench.run(600, stop=lambda: len(bench.rewinds) > 0)
+    assert done, "NAK not applied after the stall"
+    await bench.drain(2000)
+    assert bench.got.get(14, 0) == 4
+    assert bench.rewinds[-1][1][0] == 7004
 
 
 # -----------------------------------------------------------------------------
