@@ -262,7 +262,7 @@ module lyr_rtx
   logic                    walk_implied;
   logic                    ack_implied;
   logic                    implied_set;
-  logic                    implied_ack;
+  logic                    nak_settled;
   logic                    replay_after;
   logic       [ PSN_W-1:0] horizon_new;
   logic       [ PSN_W-1:0] horizon_q;
@@ -834,6 +834,11 @@ module lyr_rtx
       default: rec_drop = !known_q;
     endcase
   end
+  // A NAK counts by its own kind once its walk has shown that it passes no
+  // missing Read response. One that does counts as the implied sequence error.
+  assign nak_settled = decide_rec && !rec_drop && rec_is_nak && nak_skip
+      || state == ST_FINISH && job == JOB_REC && rec_is_nak && !walk_implied;
+
   assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
       : job != JOB_ACK || walk_drop || ack_void;
   assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
@@ -904,7 +909,6 @@ module lyr_rtx
       rec_psn      <= '0;
       rec_syndrome <= '0;
       rec_idx      <= '0;
-      implied_ack  <= 1'b0;
       flush_q      <= '0;
     end else begin
       if (state == ST_FINISH && job == JOB_REC && rec_is_nak && walk_implied) begin
@@ -921,7 +925,6 @@ module lyr_rtx
           rec_psn      <= ack_head.psn;
           rec_syndrome <= ack_head.syndrome;
           rec_idx      <= err_head.wqe_idx;
-          implied_ack  <= ack_implied;
           if (rec_cfg) rec_kind <= (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
           else if (rec_err) rec_kind <= REC_RD_ERR;
           else if (rec_fire) rec_kind <= REC_TIMEOUT;
@@ -1123,7 +1126,7 @@ module lyr_rtx
       .cause_valid     (cause_new.valid),
       .cause_status    (cause_new.status),
       .err_psn         (err_psn),
-      .implied_ack     (implied_ack),
+      .nak_settled     (nak_settled),
       .take_junk       (take_junk),
       .implied         (implied),
       .rd_err_taken    (rd_err_valid && rd_err_ready),

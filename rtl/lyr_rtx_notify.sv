@@ -48,7 +48,7 @@ module lyr_rtx_notify
     input logic             cause_valid,
     input logic [      2:0] cause_status,
     input logic [PSN_W-1:0] err_psn,
-    input logic             implied_ack,
+    input logic             nak_settled,
     input logic             take_junk,
     input logic             implied,
     input logic             rd_err_taken,
@@ -236,13 +236,13 @@ module lyr_rtx_notify
       stat_ev <= '0;
     end else begin
       stat_ev <= '0;
-      stat_ev.nak_seq <= rec_taken && rec_kind == REC_SEQ
-          || state == ST_TRUNC && rec_kind == REC_IMPLIED && implied_ack;
-      stat_ev.nak_rnr <= rec_taken && rec_kind == REC_RNR;
-      stat_ev.nak_invalid_req   <= rec_taken && rec_kind == REC_FATAL && !nak_code_access
+      stat_ev.nak_seq <= nak_settled && rec_kind == REC_SEQ
+          || state == ST_TRUNC && rec_kind == REC_IMPLIED;
+      stat_ev.nak_rnr <= nak_settled && rec_kind == REC_RNR;
+      stat_ev.nak_invalid_req   <= nak_settled && rec_kind == REC_FATAL && !nak_code_access
           && !nak_code_op;
-      stat_ev.nak_remote_access <= rec_taken && rec_kind == REC_FATAL && nak_code_access;
-      stat_ev.nak_remote_op <= rec_taken && rec_kind == REC_FATAL && nak_code_op;
+      stat_ev.nak_remote_access <= nak_settled && rec_kind == REC_FATAL && nak_code_access;
+      stat_ev.nak_remote_op <= nak_settled && rec_kind == REC_FATAL && nak_code_op;
       stat_ev.timeout <= rec_taken && rec_kind == REC_TIMEOUT;
       stat_ev.drop_state        <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
           && state_drop;

@@ -1300,6 +1300,33 @@ async def test_read_retirement(dut):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_implied_nak_counts(dut):
+    """An RNR NAK and a sequence error NAK that pass a missing Read response each count once, in
+    nak_seq, as the implied sequence error they raise."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    qps = [Requester(bench, qpn, 3, 100 * qpn) for qpn in (6, 7)]
+    for qp in qps:
+        qp.configure()
+    await bench.run(5)
+    for qp in qps:
+        qp.message(WQE_READ, 4)
+        qp.message(WQE_SEND, 2)
+    await bench.run(20)
+
+    for qp, syndrome in zip(qps, (SYN_RNR | 14, SYN_NAK_SEQ)):
+        base = 100 * qp.qpn
+        for psn in (base, base + 1, base + 2):
+            bench.ack.queue.append({"qpn": qp.qpn, "psn": psn, "is_rd_rsp": 1})
+        bench.ack.queue.append({"qpn": qp.qpn, "psn": base + 4, "syndrome": syndrome})
+        await bench.drain(600)
+        outcome = bench.outcomes[-1]
+        assert outcome.kind == "rewind" and outcome.implied and outcome.psn == base + 3
+    assert bench.stats["nak_seq"] == 2
+    assert bench.stats["nak_rnr"] == 0 and bench.stats["rnr_wait"] == 0
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_drops(dut):
     """Duplicate, stale and out-of-window records, read errors and non-RTS QPs."""
     bench = Bench(dut, 23)
