@@ -52,6 +52,7 @@ module lyr_dma_streamer
     output logic                reads_drop,
     output logic [   PKT_W-1:0] drop_count,
     output logic                poison_valid,
+    output logic                poison_halt,
     output logic [   QPN_W-1:0] poison_qpn,
 
     // reorder buffer read
@@ -237,6 +238,7 @@ module lyr_dma_streamer
   assign reads_drop = drop_go && !drop_inline;
   assign drop_count = drop_reads;
   assign poison_valid = drop_go && drop_spread;
+  assign poison_halt = drop_go && drop_report;
   assign poison_qpn = drop_qpn;
   assign pkt_done     = (issue && pkt_end) || (drop_go && !drop_inline) ||
       ((state == ST_DISCARD) && (discard_left == '0));

@@ -75,7 +75,12 @@ module lyr_dma_tracker
 
     // later packets of a failed QP
     input logic             poison_valid,
-    input logic [QPN_W-1:0] poison_qpn
+    input logic             poison_halt,
+    input logic [QPN_W-1:0] poison_qpn,
+
+    // context WRITE of a QP, which brings a failed QP up again
+    input logic             restart_valid,
+    input logic [QPN_W-1:0] restart_qpn
 );
 
   localparam int COUNT_W = $clog2(PKT_SLOTS + 1);
@@ -161,6 +166,24 @@ module lyr_dma_tracker
     end
   end
 
+  logic [CFG.num_qp-1:0] qp_halted;
+  logic                  acc_poisoned;
+
+  // A QP whose request packet failed keeps dropping its request packets until
+  // its context is written again, because packets granted before the error
+  // move can still reach the tracker after the failed one has been dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qp_halted <= '0;
+    end else begin
+      if (restart_valid) qp_halted[restart_qpn] <= 1'b0;
+      if (poison_halt) qp_halted[poison_qpn] <= 1'b1;
+    end
+  end
+
+  assign acc_poisoned = poison_valid && poison_qpn == acc_qpn
+      || !acc_is_rsp && (qp_halted[acc_qpn] || poison_halt && poison_qpn == acc_qpn);
+
   // per-slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +208,7 @@ module lyr_dma_tracker
           pkt_valid[slot]      <= 1'b1;
           pkt_complete[slot]   <= acc_last;
           pkt_failed[slot]     <= 1'b0;
-          pkt_poisoned[slot]   <= 1'b0;
+          pkt_poisoned[slot]   <= acc_poisoned;
           pkt_inline[slot]     <= acc_inline;
           pkt_is_rsp[slot]     <= acc_is_rsp;
           pkt_returned[slot]   <= '0;

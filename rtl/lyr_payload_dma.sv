@@ -39,7 +39,11 @@ module lyr_payload_dma
     // read errors
     output logic    rd_err_valid,
     output rd_err_t rd_err,
-    input  logic    rd_err_ready
+    input  logic    rd_err_ready,
+
+    // context WRITE of a QP
+    input logic             restart_valid,
+    input logic [QPN_W-1:0] restart_qpn
 );
 
   localparam int PKT_W = $clog2(CFG.read_tags);
@@ -153,6 +157,7 @@ module lyr_payload_dma
   logic                reads_drop;
   logic [   PKT_W-1:0] drop_count;
   logic                poison_valid;
+  logic                poison_halt;
   logic [   QPN_W-1:0] poison_qpn;
 
   lyr_dma_tracker #(
@@ -207,7 +212,10 @@ module lyr_payload_dma
       .reads_drop     (reads_drop),
       .drop_count     (drop_count),
       .poison_valid   (poison_valid),
-      .poison_qpn     (poison_qpn)
+      .poison_halt    (poison_halt),
+      .poison_qpn     (poison_qpn),
+      .restart_valid  (restart_valid),
+      .restart_qpn    (restart_qpn)
   );
 
   // ===========================================================================
@@ -282,6 +290,7 @@ module lyr_payload_dma
       .reads_drop     (reads_drop),
       .drop_count     (drop_count),
       .poison_valid   (poison_valid),
+      .poison_halt    (poison_halt),
       .poison_qpn     (poison_qpn),
       .rob_re         (rob_re),
       .rob_raddr      (rob_raddr),

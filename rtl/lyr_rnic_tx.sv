@@ -185,6 +185,7 @@ module lyr_rnic_tx
   logic                       rd_err_valid;
   rd_err_t                    rd_err;
   logic                       rd_err_ready;
+  logic                       qp_restart_valid;
 
   logic                       hdr_valid;
   hdr_desc_t                  hdr;
@@ -271,7 +272,7 @@ module lyr_rnic_tx
   assign unit_wake[CG_QPC] = |qpc_req_valid;
   assign unit_wake[CG_SEG] = grant_valid | qpc_rsp_valid[0] | wqe_valid | build_valid
       | cred_rsp_valid;
-  assign unit_wake[CG_DMA] = dma_cmd_valid | inl_valid | dma_r_valid;
+  assign unit_wake[CG_DMA] = dma_cmd_valid | inl_valid | dma_r_valid | qp_restart_valid;
   assign unit_wake[CG_HDR] = hdr_valid;
   assign unit_wake[CG_CLOSER] = hb_valid | pay_valid;
   assign unit_wake[CG_RTX] = rtx_cfg_valid | iss_valid | ack_valid | rd_err_valid
@@ -539,6 +540,8 @@ module lyr_rnic_tx
   // Payload DMA
   // ===========================================================================
 
+  assign qp_restart_valid = rtx_cfg_valid & rtx_cfg_ready & ~rtx_cfg.modify;
+
   lyr_payload_dma #(
       .CFG(CFG)
   ) u_dma (
@@ -562,7 +565,9 @@ module lyr_rnic_tx
       .pay_ready    (pay_ready),
       .rd_err_valid (rd_err_valid),
       .rd_err       (rd_err),
-      .rd_err_ready (rd_err_ready)
+      .rd_err_ready (rd_err_ready),
+      .restart_valid(qp_restart_valid),
+      .restart_qpn  (rtx_cfg.qpn)
   );
 
   // ===========================================================================

@@ -200,17 +200,20 @@ class Workload:
         return self.sgl_packet(qpn, sizes, lane)
 
 
-def mark_drops(packets):
-    """A failed packet drops itself and every later packet of its QP in the same batch."""
+def mark_drops(packets, halted):
+    """A failed packet drops itself and every later packet of its QP in the same batch. A failed
+    request also halts its QP: its later request packets are dropped until the QP restarts."""
     failed_qps = set()
     for packet in packets:
         packet.failed = any(error is not None for _, _, _, error in packet.reads)
-        if packet.qpn in failed_qps:
+        if packet.qpn in failed_qps or packet.qpn in halted and not packet.is_rsp:
             packet.dropped = True
             packet.failed = False
         elif packet.failed:
             packet.dropped = True
             failed_qps.add(packet.qpn)
+            if not packet.is_rsp:
+                halted.add(packet.qpn)
     return [(p.qpn, p.wqe_idx) for p in packets if p.failed and not p.is_rsp]
 
 
@@ -243,6 +246,7 @@ class DmaEnv:
         self.peaks = {}
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.halted = set()
         self.clear()
 
     def clear(self):
@@ -272,7 +276,8 @@ class DmaEnv:
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
-        for name in ("dma_cmd_valid", "inl_valid", "ar_ready", "r_valid", "pay_ready", "rd_err_ready"):
+        for name in ("dma_cmd_valid", "inl_valid", "ar_ready", "r_valid", "pay_ready", "rd_err_ready",
+                     "restart_valid", "restart_qpn"):
             getattr(dut, name).value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
@@ -281,10 +286,21 @@ class DmaEnv:
                 assert getattr(dut, name).value == 0, f"{name} high in reset"
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
+        self.halted.clear()
         self.clear()
 
+    async def restart(self, qpn):
+        """A context WRITE of the QP, which lifts the halt of a failed QP."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.restart_valid.value = 1
+        dut.restart_qpn.value = qpn
+        await RisingEdge(dut.clk)
+        dut.restart_valid.value = 0
+        self.halted.discard(qpn)
+
     def submit(self, packets):
-        self.expected_errors.extend(mark_drops(packets))
+        self.expected_errors.extend(mark_drops(packets, self.halted))
         for packet in packets:
             self.packets.append(packet)
             self.idle.append(0)
@@ -656,8 +672,42 @@ async def test_read_errors(dut):
         await env.run()
         await env.drain()
         failed += sum(p.failed for p in batch)
+        for qpn in sorted(env.halted):
+            if rng.random() < 0.5:
+                await env.restart(qpn)
     dropped = sum(p.dropped for p in env.packets)
     dut._log.info(f"{failed} failed packets, {dropped} dropped, {len(env.errors)} read errors reported")
+
+
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
+async def test_failed_qp_halt(dut):
+    """Request packets of a QP that arrive after its failed packet was dropped are dropped too,
+    while its Read responses and other QPs go on, until a context WRITE restarts the QP."""
+    env = DmaEnv(dut, 24)
+    busy_channels(env)
+    await env.reset()
+    failing = env.work.sgl_packet(7, [300])
+    addr, size, lkey, _ = failing.reads[0]
+    failing.reads[0] = (addr, size, lkey, 0)
+    env.submit([failing, env.work.sgl_packet(9, [200])])
+    await env.run()
+    await env.drain()
+    assert env.halted == {7}
+
+    later = [env.work.sgl_packet(7, [150]), env.work.inline_packet(7, 40),
+             env.work.sgl_packet(7, [90], is_rsp=True), env.work.sgl_packet(9, [120])]
+    env.submit(later)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in later] == [True, True, False, False]
+
+    await env.restart(7)
+    again = [env.work.sgl_packet(7, [180]), env.work.inline_packet(7, 24)]
+    env.submit(again)
+    await env.run()
+    await env.drain()
+    assert not any(p.dropped for p in again)
+    assert len(env.errors) == 1
 
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
