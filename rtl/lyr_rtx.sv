@@ -306,6 +306,10 @@ module lyr_rtx
   logic                    walk_skip;
   logic                    decide_ack;
   logic                    decide_rec;
+  logic                    decide_check;
+  logic                    pick_nak;
+  logic                    check_nak;
+  logic                    nak_pass;
   logic                    fire_live;
   logic                    move_error;
   logic                    move_reset;
@@ -436,6 +440,7 @@ module lyr_rtx
       .pick_qpn       (pick_qpn),
       .implied_set    (implied_set),
       .ack_implied    (ack_implied),
+      .nak_pass       (nak_pass),
       .rec_cfg        (rec_cfg),
       .rec_err        (rec_err),
       .rec_fire       (rec_fire),
@@ -807,8 +812,9 @@ module lyr_rtx
   assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
   assign walk_drop = state_drop || !window_hit || rsp_beyond;
   assign ack_void = !walk_drop && (row_q.empty || rel_psn_plus == '0);
-  assign decide_ack = state == ST_DECIDE && job == JOB_ACK;
+  assign decide_ack = state == ST_DECIDE && job == JOB_ACK && !check_nak;
   assign decide_rec = state == ST_DECIDE && job == JOB_REC;
+  assign decide_check = state == ST_DECIDE && job == JOB_ACK && check_nak;
   assign fire_live = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
   assign fire_write = state == ST_DECIDE && job == JOB_FIRE && fire_live;
 
@@ -840,11 +846,16 @@ module lyr_rtx
       || state == ST_FINISH && job == JOB_REC && rec_is_nak && !walk_implied;
 
   assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
-      : job != JOB_ACK || walk_drop || ack_void;
+      : job != JOB_ACK || check_nak || walk_drop || ack_void;
+
+  // A NAK first passes through the ACK path, which reads its row and drops it
+  // there when it cannot act. Only a NAK that can act asks for a hold.
+  assign pick_nak = take_ack && !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
+  assign nak_pass = decide_check && !rec_drop;
   assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
   assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
-  assign ack_pop = take_junk || state == ST_RELEASE && rec_nak
-      || job == JOB_ACK && (state == ST_DECIDE && walk_skip || state == ST_FINISH && !implied_set);
+  assign ack_pop = take_junk || state == ST_RELEASE && rec_nak || decide_check && rec_drop
+      || decide_ack && walk_skip || state == ST_FINISH && job == JOB_ACK && !implied_set;
 
   // An ACK or Read response that passes a missing Read response is an implied
   // sequence error. It stays queued, to act again once its QP is held.
@@ -909,6 +920,7 @@ module lyr_rtx
       rec_psn      <= '0;
       rec_syndrome <= '0;
       rec_idx      <= '0;
+      check_nak    <= 1'b0;
       flush_q      <= '0;
     end else begin
       if (state == ST_FINISH && job == JOB_REC && rec_is_nak && walk_implied) begin
@@ -916,9 +928,17 @@ module lyr_rtx
       end
       if (pick) begin
         known_q <= known[pick_qpn];
-        psn_plus <= take_rec ? ack_head.psn
+        check_nak <= pick_nak;
+        psn_plus <= (take_rec || pick_nak) ? ack_head.psn
           : ((take_append || take_extend || take_live) ? iss_head.last_psn : ack_head.psn) + 1'b1;
-        walk_psn <= take_rec ? ack_head.psn - 1'b1 : ack_head.psn;
+        walk_psn <= (take_rec || pick_nak) ? ack_head.psn - 1'b1 : ack_head.psn;
+        if (pick_nak) begin
+          rec_psn      <= ack_head.psn;
+          rec_syndrome <= ack_head.syndrome;
+          if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
+          else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
+          else rec_kind <= REC_FATAL;
+        end
         alloc_ptr <= alloc_next;
         alloc_popped <= (take_append || take_extend) && free_len != '0;
         if (take_rec) begin
@@ -1118,6 +1138,7 @@ module lyr_rtx
       .gate_after_walk (gate_after_walk),
       .decide_ack      (decide_ack),
       .decide_rec      (decide_rec),
+      .decide_check    (decide_check),
       .walk_drop       (walk_drop),
       .rec_drop        (rec_drop),
       .rec_is_nak      (rec_is_nak),

@@ -40,6 +40,7 @@ module lyr_rtx_notify
     // events
     input logic             decide_ack,
     input logic             decide_rec,
+    input logic             decide_check,
     input logic             walk_drop,
     input logic             rec_drop,
     input logic             rec_is_nak,
@@ -244,9 +245,9 @@ module lyr_rtx_notify
       stat_ev.nak_remote_access <= nak_settled && rec_kind == REC_FATAL && nak_code_access;
       stat_ev.nak_remote_op <= nak_settled && rec_kind == REC_FATAL && nak_code_op;
       stat_ev.timeout <= rec_taken && rec_kind == REC_TIMEOUT;
-      stat_ev.drop_state        <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
+      stat_ev.drop_state        <= (decide_ack && walk_drop || (decide_rec || decide_check) && rec_drop && rec_is_nak)
           && state_drop;
-      stat_ev.drop_window       <= (decide_ack && walk_drop || decide_rec && rec_drop && rec_is_nak)
+      stat_ev.drop_window       <= (decide_ack && walk_drop || (decide_rec || decide_check) && rec_drop && rec_is_nak)
           && !state_drop || bad_rsp;
       if (state == ST_TRUNC) begin
         stat_ev.retx     <= move_any ? '0 : discard;
@@ -281,7 +282,8 @@ module lyr_rtx_notify
       cnt_rd_err   <= '0;
       cnt_hold_ack <= '0;
     end else begin
-      if (decide_ack && walk_drop || bad_rsp || decide_rec && rec_drop && rec_is_nak) begin
+      if (decide_ack && walk_drop || bad_rsp || (decide_rec || decide_check) && rec_drop && rec_is_nak)
+      begin
         cnt_drop <= cnt_drop + 1'b1;
       end
       if (take_junk || rec_taken && rec_is_nak) cnt_nak <= cnt_nak + 1'b1;

@@ -78,6 +78,7 @@ module lyr_rtx_select
     output logic [QPN_W-1:0] pick_qpn,  // an acknowledgement that passed a missing Read response
     input logic implied_set,
     output logic ack_implied,
+    input logic nak_pass,
 
     // source of the recovery under way
     output logic rec_cfg,
@@ -218,6 +219,7 @@ module lyr_rtx_select
   logic                    cfg_move;
   logic                    nak_known;
   logic                    ack_is_nak;
+  logic                    nak_passed;
   logic                    fire_ack;
   logic                    want_cfg;
   logic                    want_err;
@@ -236,7 +238,8 @@ module lyr_rtx_select
   assign want_cfg = cfg_head_valid && cfg_move;
   assign want_err = err_head_valid;
   assign want_fire = fire_head_valid && fire_ack;
-  assign want_nak = ack_head_valid && !ack_stall && (ack_is_nak && nak_known || ack_implied);
+  assign want_nak = ack_head_valid && !ack_stall && (ack_is_nak && nak_known && nak_passed
+      || ack_implied);
 
   always_comb begin
     start_qpn = ack_head.qpn;
@@ -298,7 +301,7 @@ module lyr_rtx_select
 
   assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
       && !take_flush && ack_head_valid && !ack_stall;
-  assign take_ack = ack_free && !ack_is_nak && !ack_implied;
+  assign take_ack = ack_free && !ack_implied && (!ack_is_nak || nak_known && !nak_passed);
   assign take_junk = ack_free && ack_is_nak && !nak_known && !ack_implied;
 
   // The record stays at the head, so that the QP is held before it acts again.
@@ -306,6 +309,13 @@ module lyr_rtx_select
     if (!rst_n) ack_implied <= 1'b0;
     else if (ack_pop) ack_implied <= 1'b0;
     else if (implied_set) ack_implied <= 1'b1;
+  end
+
+  // a NAK whose window check passed, waiting for its hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nak_passed <= 1'b0;
+    else if (ack_pop) nak_passed <= 1'b0;
+    else if (nak_pass) nak_passed <= 1'b1;
   end
   assign iss_pop = take_other || iss_pop_late;
 

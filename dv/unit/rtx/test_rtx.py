@@ -356,6 +356,16 @@ class TrackingModel:
         self.replay_end(qp, start)
         return implied
 
+    def nak_check(self, qpn, psn, syndrome):
+        """A NAK's check on the ACK path, before any hold. Returns True if it is dropped there."""
+        qp = self.qps.get(qpn)
+        if not self.nak_window(qp, psn):
+            return True
+        if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
+            self.drops += 1
+            return True
+        return False
+
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
         """Apply one recovery event. Returns the Outcome the ports must show."""
         kind = event["kind"]
@@ -815,8 +825,14 @@ class Bench:
                 self.on_issue(record)
         if picks["take_ack"] or picks["take_junk"]:
             record = self.accepted["ack"].popleft()
+            is_nak = not record["is_rd_rsp"] and record["syndrome"] >> 5 != 0
             if picks["take_junk"]:
                 model.naks += 1
+            elif is_nak:
+                if model.nak_check(record["qpn"], record["psn"], record["syndrome"]):
+                    self.nak_dropped(record["qpn"])
+                else:
+                    self.accepted["ack"].appendleft(record)
             elif model.ack(record["qpn"], record["psn"], record["syndrome"],
                            bool(record["is_rd_rsp"])):
                 # it passed a missing Read response and waits for its QP's hold
@@ -891,6 +907,14 @@ class Bench:
                                      field_get(context, SEND_WQE), self.pmtu.get(qpn, 1), posted)
         marks = (len(self.qpc_writes), len(self.flushes), len(self.blocks), len(self.timer_cmds))
         self.expected = (outcome, marks, context)
+
+    def nak_dropped(self, qpn):
+        """A NAK dropped by its check on the ACK path, with no hold."""
+        outcome = Outcome("drop", qpn)
+        self.outcomes.append(outcome)
+        if self.on_outcome:
+            self.on_outcome(outcome)
+        self.rewinds.append((qpn, None))
 
     def recovery_done(self, qpn):
         assert self.expected and self.expected[0].qpn == qpn, "release with no recovery"
@@ -1708,7 +1732,8 @@ async def test_nak_rewind(dut):
     assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
     assert bench.stats["retx"] == retx
-    assert not bench.held and len(bench.holds) == 10
+    # three rewinds take a hold each, and the two dropped NAKs none
+    assert not bench.held and len(bench.holds) == 6
 
 
 # -----------------------------------------------------------------------------
