@@ -62,6 +62,7 @@ module lyr_rtx_select
     input logic entry_avail,
     input logic room,
     input logic cmpl_room,
+    input logic ack_stall,
     input logic flush_rec_valid,
     input logic [QPN_W-1:0] flush_rec_qpn,
     output logic take_cfg,
@@ -77,6 +78,7 @@ module lyr_rtx_select
     output logic [QPN_W-1:0] pick_qpn,  // an acknowledgement that passed a missing Read response
     input logic implied_set,
     output logic ack_implied,
+    input logic nak_pass,
 
     // source of the recovery under way
     output logic rec_cfg,
@@ -217,6 +219,7 @@ module lyr_rtx_select
   logic                    cfg_move;
   logic                    nak_known;
   logic                    ack_is_nak;
+  logic                    nak_passed;
   logic                    fire_ack;
   logic                    want_cfg;
   logic                    want_err;
@@ -235,7 +238,8 @@ module lyr_rtx_select
   assign want_cfg = cfg_head_valid && cfg_move;
   assign want_err = err_head_valid;
   assign want_fire = fire_head_valid && fire_ack;
-  assign want_nak = ack_head_valid && (ack_is_nak && nak_known || ack_implied);
+  assign want_nak = ack_head_valid && !ack_stall && (ack_is_nak && nak_known && nak_passed
+      || ack_implied);
 
   always_comb begin
     start_qpn = ack_head.qpn;
@@ -269,7 +273,8 @@ module lyr_rtx_select
   // before the next acknowledgement. The one exception is an append with no
   // free entry, which lets acknowledgements free some. A recovery source
   // stays at the head of its queue until its QP is held, and only issue
-  // records pass it, because they bring the hold acknowledgement.
+  // records pass it, because they bring the hold acknowledgement. Nothing
+  // from the ACK queue acts while a completion waits on a full CQ.
 
   logic take_iss;
   logic iss_read;
@@ -287,15 +292,16 @@ module lyr_rtx_select
   assign take_extend = take_iss && iss_read;
   assign take_live = take_iss && iss_head.kind == ISS_REPLAY && !iss_read;
   assign take_other = take_iss && iss_head.kind == ISS_HOLD_ACK;
-  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready;
+  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready
+      && !(rec_nak && ack_stall);
   assign take_fire = pick && room && !take_cfg && !take_iss && !take_rec && fire_head_valid
       && !fire_ack;
   assign take_flush = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
       && flush_rec_valid && cmpl_room;
 
   assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
-      && !take_flush && ack_head_valid;
-  assign take_ack = ack_free && !ack_is_nak && !ack_implied;
+      && !take_flush && ack_head_valid && !ack_stall;
+  assign take_ack = ack_free && !ack_implied && (!ack_is_nak || nak_known && !nak_passed);
   assign take_junk = ack_free && ack_is_nak && !nak_known && !ack_implied;
 
   // The record stays at the head, so that the QP is held before it acts again.
@@ -303,6 +309,13 @@ module lyr_rtx_select
     if (!rst_n) ack_implied <= 1'b0;
     else if (ack_pop) ack_implied <= 1'b0;
     else if (implied_set) ack_implied <= 1'b1;
+  end
+
+  // a NAK whose window check passed, waiting for its hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nak_passed <= 1'b0;
+    else if (ack_pop) nak_passed <= 1'b0;
+    else if (nak_pass) nak_passed <= 1'b1;
   end
   assign iss_pop = take_other || iss_pop_late;
 

@@ -356,6 +356,16 @@ class TrackingModel:
         self.replay_end(qp, start)
         return implied
 
+    def nak_check(self, qpn, psn, syndrome):
+        """A NAK's check on the ACK path, before any hold. Returns True if it is dropped there."""
+        qp = self.qps.get(qpn)
+        if not self.nak_window(qp, psn):
+            return True
+        if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
+            self.drops += 1
+            return True
+        return False
+
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
         """Apply one recovery event. Returns the Outcome the ports must show."""
         kind = event["kind"]
@@ -636,6 +646,7 @@ class Bench:
         for channel in self.channels:
             channel.valid.value = 0
         dut.cmpl_ready.value = 0
+        dut.cq_stall.value = 0
         dut.glb_cfg.value = 0
         dut.qpc_req_ready.value = 0
         dut.qpc_rsp_valid.value = 0
@@ -814,8 +825,14 @@ class Bench:
                 self.on_issue(record)
         if picks["take_ack"] or picks["take_junk"]:
             record = self.accepted["ack"].popleft()
+            is_nak = not record["is_rd_rsp"] and record["syndrome"] >> 5 != 0
             if picks["take_junk"]:
                 model.naks += 1
+            elif is_nak:
+                if model.nak_check(record["qpn"], record["psn"], record["syndrome"]):
+                    self.nak_dropped(record["qpn"])
+                else:
+                    self.accepted["ack"].appendleft(record)
             elif model.ack(record["qpn"], record["psn"], record["syndrome"],
                            bool(record["is_rd_rsp"])):
                 # it passed a missing Read response and waits for its QP's hold
@@ -890,6 +907,14 @@ class Bench:
                                      field_get(context, SEND_WQE), self.pmtu.get(qpn, 1), posted)
         marks = (len(self.qpc_writes), len(self.flushes), len(self.blocks), len(self.timer_cmds))
         self.expected = (outcome, marks, context)
+
+    def nak_dropped(self, qpn):
+        """A NAK dropped by its check on the ACK path, with no hold."""
+        outcome = Outcome("drop", qpn)
+        self.outcomes.append(outcome)
+        if self.on_outcome:
+            self.on_outcome(outcome)
+        self.rewinds.append((qpn, None))
 
     def recovery_done(self, qpn):
         assert self.expected and self.expected[0].qpn == qpn, "release with no recovery"
@@ -1299,6 +1324,33 @@ async def test_read_retirement(dut):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_implied_nak_counts(dut):
+    """An RNR NAK and a sequence error NAK that pass a missing Read response each count once, in
+    nak_seq, as the implied sequence error they raise."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    qps = [Requester(bench, qpn, 3, 100 * qpn) for qpn in (6, 7)]
+    for qp in qps:
+        qp.configure()
+    await bench.run(5)
+    for qp in qps:
+        qp.message(WQE_READ, 4)
+        qp.message(WQE_SEND, 2)
+    await bench.run(20)
+
+    for qp, syndrome in zip(qps, (SYN_RNR | 14, SYN_NAK_SEQ)):
+        base = 100 * qp.qpn
+        for psn in (base, base + 1, base + 2):
+            bench.ack.queue.append({"qpn": qp.qpn, "psn": psn, "is_rd_rsp": 1})
+        bench.ack.queue.append({"qpn": qp.qpn, "psn": base + 4, "syndrome": syndrome})
+        await bench.drain(600)
+        outcome = bench.outcomes[-1]
+        assert outcome.kind == "rewind" and outcome.implied and outcome.psn == base + 3
+    assert bench.stats["nak_seq"] == 2
+    assert bench.stats["nak_rnr"] == 0 and bench.stats["rnr_wait"] == 0
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_drops(dut):
     """Duplicate, stale and out-of-window records, read errors and non-RTS QPs."""
     bench = Bench(dut, 23)
@@ -1516,6 +1568,42 @@ async def test_completion_stall(dut):
     assert bench.got.get(12, 0) == 28
 
 
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_cq_stall_holds_records(dut):
+    """While the completion writer waits on a full CQ, no ACK or NAK record acts."""
+    bench = Bench(dut, 29)
+    await bench.start()
+    qp = Requester(bench, 14, 6, 7000)
+    qp.configure()
+    await bench.run(5)
+    for _ in range(6):
+        qp.message(WQE_SEND, 1)
+    await bench.drain(200)
+    set_live_psn(bench, 14, qp.psn)
+
+    # an ACK and a sequence error NAK behind it, both held by the stall
+    stall = [1]
+
+    def drive_stall():
+        dut.cq_stall.value = stall[0]
+
+    bench.on_cycle = drive_stall
+    bench.ack.queue.append({"qpn": 14, "psn": 7001})
+    bench.ack.queue.append({"qpn": 14, "psn": 7004, "syndrome": SYN_NAK_SEQ})
+    await bench.run(300)
+    assert bench.got.get(14, 0) == 0
+    assert bench.credits == 0
+    assert not bench.holds, f"hold asked for during the stall: {bench.holds}"
+    assert not bench.rewinds
+
+    stall[0] = 0
+    done = await bench.run(600, stop=lambda: len(bench.rewinds) > 0)
+    assert done, "NAK not applied after the stall"
+    await bench.drain(2000)
+    assert bench.got.get(14, 0) == 4
+    assert bench.rewinds[-1][1][0] == 7004
+
+
 # -----------------------------------------------------------------------------
 # Sequence error NAK and go-back-N
 # -----------------------------------------------------------------------------
@@ -1644,7 +1732,8 @@ async def test_nak_rewind(dut):
     assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
     assert bench.stats["retx"] == retx
-    assert not bench.held and len(bench.holds) == 10
+    # three rewinds take a hold each, and the two dropped NAKs none
+    assert not bench.held and len(bench.holds) == 6
 
 
 # -----------------------------------------------------------------------------
