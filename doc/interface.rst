@@ -759,7 +759,8 @@ visible in host memory when its write response has returned.
 -----------------------
 
 A payload read that returns an error response marks its packet failed. A failed packet is not sent, and
-neither is any later packet of the same QP that is already past the segmenter. The QP is moved to error with
+neither is any later request packet of the same QP that reaches the payload DMA before the QP's context is
+written again. The QP is moved to error with
 that packet's WQE as the cause (status LOCAL_ACCESS_ERROR). A failed Read response packet is not sent and
 not reported.
 
@@ -926,8 +927,9 @@ A reset move writes no QP context.
 
 Records and events that find a QP in no state to take them are handled as follows.
 
-- ACK and READ_RSP records for a QP not in RTS are dropped and counted in CNT_ACK_DROP_STATE. A NAK for such
-  a QP is dropped after its hold and counted the same way.
+- A NAK is checked against its QP's state, the window of section 9.4, an RNR wait and the copy rule before any
+  hold, and a NAK that fails the check is dropped without a hold. ACK, READ_RSP and NAK records for a QP not
+  in RTS are dropped and counted in CNT_ACK_DROP_STATE.
 - A payload read error of a QP not in RTS is ignored, and so is a flush record of a QP not in ERROR.
 - An ACK timer expiry with nothing tracked, during an RNR wait or for a QP not in RTS is dropped after its
   hold. An RNR timer expiry of a QP not waiting is dropped.
@@ -938,17 +940,18 @@ Records and events that find a QP in no state to take them are handled as follow
   A context WRITE of a QP with nothing tracked starts it afresh, and lifts the block and Read gate of a QP
   that was in error or in an RNR wait.
 
-An implied sequence error raised by an ACK or READ_RSP counts in CNT_NAK_SEQ, and a NAK that passes a missing
-Read response counts only by its own kind. While out-of-order records are ignored after an implied sequence
+An implied sequence error counts once in CNT_NAK_SEQ, whether an ACK, a READ_RSP or a NAK raised it, and a
+NAK that raises one is not counted by its own kind. While out-of-order records are ignored after an implied sequence
 error or a timeout, such a record still acknowledges the PSNs before the incomplete Read and has no other
 effect. During a replay an ACK or NAK past the live PSN is cut back to it, and an ACK left with nothing to
 acknowledge is not counted as a drop. A READ_RSP at or past the live PSN is dropped and counted in
 CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
 With completions flowing, one ACK or READ_RSP record holds the record port's ACK path for 6 cycles plus one
-per retired message. A NAK at the head of the ACK queue holds it for its hold wait and about 8 cycles more,
-plus its retirement walk, a QP context read and the prefetch flush. A full CQ stops the ACK path until
-software frees an entry.
+per retired message. A NAK at the head of the ACK queue holds it for about 5 cycles of window check, its
+hold wait and about 8 cycles more, plus its retirement walk, a QP context read and the prefetch flush. While a
+completion waits for a full CQ, no record in the ACK queue acts and no hold for a NAK starts, so the ACK path
+stops until software frees an entry.
 
 A hold of a QP, by the retransmit unit or by the registers, is acknowledged within 96 cycles, not counting
 cycles in which the segmenter's outputs or the completion path are stalled. The pipeline model bounds it at 18
