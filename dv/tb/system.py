@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from . import layouts as L
 from .frames import parse_frame
 from .layouts import Cqe, Record
-from .model import REQUEST_OPCODES, psn_add
+from .model import REQUEST_OPCODES, packet_count, psn_add
 
 LINK_RATE = 100e9
 WIRE_OVERHEAD = 8 + 12 + 4      # preamble, IFG and FCS
@@ -189,31 +189,24 @@ def uncompleted(env, qpn):
     return list(env.qps[qpn].slots_by_index)
 
 
-async def settle_and_flush(env, qpn, opcodes, settle=300):
-    """After the QP moved to error with no cause: once frames already past check-in have left,
-    every WQE not completed is expected FLUSHED and nothing more is sent."""
-    await ClockCycles(env.dut.clk, settle)
-    expected = env.model.expected_completions[qpn]
-    expected.clear()
-    for index in uncompleted(env, qpn):
-        expected.append(Cqe(index, qpn, opcodes[index], L.CST_FLUSHED))
-    model = env.model.qps[qpn]
-    model.posted.clear()
-    model.head = None
-    model.rewind_psn = None
+async def flush_on_error(env, qpn):
+    """MODIFY the QP to ERROR with the peer silenced. Every WQE not completed is expected FLUSHED
+    from the command write on, and packets already past check-in may still leave."""
+    await env.modify_qp(qpn, L.QPS_ERROR)
     env.peer.qps.pop(qpn, None)
     env.peer.schedule[:] = [entry for entry in env.peer.schedule if entry[2].qpn != qpn]
 
 
 async def remote_error(env, qpn, syndrome):
-    """A Send, a three-packet Write at MTU 256 and two Sends on a QP whose peer is silent. The Send
-    is acknowledged and the Write's second packet answered with a remote error NAK. Returns the
+    """A Send, a 600-byte Write and two Sends on an idle QP whose peer is silent. The Send is
+    acknowledged and the Write's second packet answered with a remote error NAK. Returns the
     NAK PSN."""
     silence_peer(env, qpn)
+    first = env.model.qps[qpn].next_psn
+    sent = env.model.qps[qpn].sent_packets
     indices = [await env.post(qpn, wqe) for wqe in (
         env.send_wqe(40), env.write_wqe(600, pieces=2), env.send_wqe(20), env.send_wqe(0))]
-    await wait_requests(env, qpn, 6)
-    first = env.qps[qpn].config.psn
+    await wait_requests(env, qpn, sent + 3 + packet_count(600, env.qps[qpn].config.mtu))
     await env.accepted(env.records.send(Record(L.REC_ACK, qpn=qpn, psn=first, syndrome=L.SYN_ACK)))
     nak_psn = psn_add(first, 2)
     expected = env.model.expected_completions[qpn]

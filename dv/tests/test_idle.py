@@ -9,7 +9,7 @@ from tb import layouts as L
 from tb.env import Env
 from tb.layouts import Record
 from tb.model import psn_add
-from tb.system import forget_qp, remote_error, settle_and_flush, wait_requests
+from tb.system import flush_on_error, forget_qp, remote_error, wait_requests
 
 IDLE_TARGET = 16
 QUIET = 300
@@ -179,13 +179,10 @@ async def access_flush(env):
 async def modify_to_error(env):
     """MODIFY to ERROR with WQEs sent and not acknowledged and WQEs not yet sent."""
     env.peer.hold()
-    opcodes = {}
     for index in range(6):
-        wqe = env.send_wqe(env.rng.randrange(0, 1500), pieces=2)
-        opcodes[await env.post(2, wqe)] = wqe.opcode
+        await env.post(2, env.send_wqe(env.rng.randrange(0, 1500), pieces=2))
     await wait_requests(env, 2, env.model.qps[2].sent_packets + 3)
-    await env.qp_command(2, L.QP_CMD_MODIFY, L.QPS_ERROR)
-    await settle_and_flush(env, 2, opcodes)
+    await flush_on_error(env, 2)
     env.peer.release()
     await env.wait_done(budget=60000)
 
