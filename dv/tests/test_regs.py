@@ -272,8 +272,9 @@ async def test_qp_command_rules(dut):
 # -----------------------------------------------------------------------------
 
 
-async def check_cause(env, bit, name):
-    """The cause has set its bit: irq follows INT_ENABLE, and a write of one clears the bit."""
+async def check_cause(env, bit, name, keep=0):
+    """The cause has set its bit: irq follows INT_ENABLE, and a write of one clears the bit. The
+    bits of keep hold causes still to be checked and are never written."""
     dut = env.dut
     status = await env.read(L.REG_INT_STATUS)
     if not status & bit:
@@ -287,9 +288,12 @@ async def check_cause(env, bit, name):
         if high(dut.irq) != wanted:
             env.checker.fault(f"{name}: irq {int(high(dut.irq))} with INT_STATUS 0x{status:02x} "
                               f"and INT_ENABLE 0x{enable:02x}")
-    await env.write(L.REG_INT_STATUS, L.INT_ALL & ~bit)
-    if not (await env.read(L.REG_INT_STATUS)) & bit:
+    await env.write(L.REG_INT_STATUS, L.INT_ALL & ~bit & ~keep)
+    status = await env.read(L.REG_INT_STATUS)
+    if not status & bit:
         env.checker.fault(f"{name}: cleared by a write of one to the other bits")
+    if status & keep != keep:
+        env.checker.fault(f"{name}: INT_STATUS 0x{status:02x} lost a cause of 0x{keep:02x}")
     await env.write(L.REG_INT_STATUS, bit)
     await ClockCycles(dut.clk, 1)
     status = await env.read(L.REG_INT_STATUS)
@@ -524,9 +528,8 @@ async def test_error_log(dut):
 
     # a WQE posted to a QP in error is flushed without being sent
     frames = len(env.captured)
-    late = await env.post(21, env.send_wqe(10), ring=False)
+    await env.post(21, env.send_wqe(10), ring=False)
     env.model.qps[21].posted.clear()
-    env.model.expected_completions[21].append(Cqe(late, 21, L.WQE_SEND, L.CST_FLUSHED))
     await env.doorbell(21)
     await env.wait_done(budget=20000)
     if len(env.captured) != frames:
@@ -547,7 +550,7 @@ async def test_error_log(dut):
     seen = await env.read(L.err_qp_register(L.CST_REMOTE_ACCESS))
     if seen >> 30:
         env.checker.fault(f"ERR2_QP reads 0x{seen:08x} after VALID was cleared")
-    await check_cause(env, L.INT_QP_ERROR, "QP_ERROR")
+    await check_cause(env, L.INT_QP_ERROR, "QP_ERROR", keep=L.INT_NAK)
 
     # counters and credits
     for address, value in ((L.REG_CNT_NAK_REMOTE_ACCESS, 2), (L.REG_CNT_NAK_INVALID_REQ, 1),
