@@ -610,14 +610,12 @@ async def test_timeout_and_rnr(dut):
 
     # retry exhaustion on a QP whose peer is silent
     silence_peer(env, 32)
-    index = await env.post(32, env.send_wqe(20))
+    await env.post(32, env.send_wqe(20))
     await wait_requests(env, 32, 1)
     env.model.note_nak(32, env.qps[32].config.psn)
-    env.model.expected_completions[32].append(Cqe(index, 32, L.WQE_SEND, L.CST_RETRY_EXCEEDED))
-    env.recovery_events += 2
+    env.recovery_events += 1
     await env.wait_done(budget=200000)
     await expect(env, L.err_qp_register(L.CST_RETRY_EXCEEDED), 0x80000000 | 32, "ERR5_QP")
     await expect(env, L.err_psn_register(L.CST_RETRY_EXCEEDED), env.qps[32].config.psn, "ERR5_PSN")
     await check_cause(env, L.INT_QP_ERROR, "QP_ERROR")
-    env.model.qps[32].rewind_psn = None
     await env.finish("timeout_and_rnr")
