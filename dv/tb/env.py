@@ -133,6 +133,7 @@ class Env:
         self.coalesce = coalesce
         self.baseline = None
         self.recovery_events = 0
+        self.unsent_packets = 0
         self.frames_at_reset = 0
         self.completions_at_reset = 0
         self.expect_idle_credits = True
@@ -705,7 +706,7 @@ class Env:
         if not expected:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe} before its message was sent, or a second time")
             return
-        wanted = expected.popleft()
+        wanted = self.model.settle(cqe.qpn, expected.popleft(), cqe)
         self.model.completed(cqe.qpn, wanted.wqe_idx)
         if cqe != wanted:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe}, expected {wanted}")
@@ -789,7 +790,8 @@ class Env:
                 f"CNT_CMPL reads {written}, {self.completions - self.completions_at_reset} completions were found"
             )
         if self.baseline is not None:
-            packets = frames_seen - self.baseline["captured"]
+            # packets checked in and then dropped still cost their two accesses
+            packets = frames_seen - self.baseline["captured"] + self.unsent_packets
             accesses = (counters["qpc"] - self.baseline["qpc"]) & 0xFFFFFFFF
             # every local ACK timeout is a rewind event
             limit = 2 * packets + 2 * (self.recovery_events + self.model.counts["timeout"])

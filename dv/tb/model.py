@@ -4,7 +4,7 @@
 
 import zlib
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .layouts import (
     CST_FLUSHED,
@@ -314,6 +314,7 @@ class QpModel:
     read_requests: list = field(default_factory=list)  # (first PSN, last PSN) on the wire
     copies: list = field(default_factory=list)         # PSNs of sequence error NAK copies dropped
     most_reads: int = 0
+    acked_at_modify: set = field(default_factory=set)   # WQEs that may complete SUCCESS or FLUSHED
 
 
 @dataclass
@@ -466,7 +467,9 @@ class RequesterModel:
                     if late else []
             if late:
                 return [f"QP {qpn}: request {packet.describe()} {cycle - qp.error_cycle} cycles after its error move"]
-            if packet.psn != qp.next_psn:
+            if qp.rewind_psn is not None and packet.psn == qp.rewind_psn:
+                self._rewind(qp)
+            elif packet.psn != qp.next_psn:
                 return [f"QP {qpn}: request {packet.describe()} after its error move does not continue at "
                         f"0x{qp.next_psn:06x}"]
         elif qp.rewind_psn is not None and packet.psn == qp.rewind_psn:
@@ -889,6 +892,24 @@ class RequesterModel:
         self._error(qp, CST_RETRY_EXCEEDED, self._oldest_unacknowledged(qp), 0, qp.una, cycle)
         return True
 
+    def settle(self, qpn, wanted, cqe):
+        """The expected completion to compare cqe with. An ACK accepted before a MODIFY to ERROR
+        may be applied before or after the error move, so its WQEs complete SUCCESS or FLUSHED.
+        ACKs are applied in order, so once one of them flushes, every later one does too."""
+        qp = self.qps.get(qpn)
+        if qp is None or wanted.wqe_idx not in qp.acked_at_modify:
+            return wanted
+        qp.acked_at_modify.discard(wanted.wqe_idx)
+        flushed = replace(wanted, status=CST_FLUSHED)
+        if cqe != flushed:
+            return wanted
+        expected = self.expected_completions[qpn]
+        for position, entry in enumerate(expected):
+            if entry.wqe_idx in qp.acked_at_modify:
+                expected[position] = replace(entry, status=CST_FLUSHED)
+        qp.acked_at_modify.clear()
+        return flushed
+
     def fail_payload(self, qpn, index, first_psn, cycle):
         """A payload read of WQE index returned an error."""
         qp = self.qps[qpn]
@@ -898,11 +919,16 @@ class RequesterModel:
     def modify(self, qpn, state, cycle):
         qp = self.qps[qpn]
         if state == QPS_ERROR and qp.state != QPS_ERROR:
+            # a retransmission already past check-in still leaves after the move
+            rewind = (qp.rewind_psn, qp.rewind_kind)
             self._error(qp, None, None, 0, 0, cycle)
+            qp.rewind_psn, qp.rewind_kind = rewind
+            qp.acked_at_modify = {posted.index for posted in qp.order if self._acknowledged(qp, posted.index)}
         elif state == QPS_RESET:
             qp.state = QPS_RESET
             qp.error_cycle = cycle
             qp.rewind_psn = None
+            qp.acked_at_modify.clear()
             qp.order.clear()
             qp.posted.clear()
             qp.head = None

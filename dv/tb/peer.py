@@ -65,6 +65,7 @@ class RecordPort:
         self.accepted = 0
         self.refused_cycles = 0
         self.listeners = []
+        self.offered = None
         self._task = None
         dut.s_axis_rec_tvalid.value = 0
         dut.s_axis_rec_tdata.value = 0
@@ -74,6 +75,9 @@ class RecordPort:
         self.queue.append(pending)
         self.wake.set()
         return pending
+
+    def idle(self):
+        return not self.queue and self.offered is None
 
     def forget(self, qpn):
         """Drop the ACK and READ_RSP records of the QP that are still waiting to be offered."""
@@ -89,6 +93,7 @@ class RecordPort:
             self._task = None
         self.dut.s_axis_rec_tvalid.value = 0
         self.queue.clear()
+        self.offered = None
 
     async def _run(self):
         dut = self.dut
@@ -107,6 +112,7 @@ class RecordPort:
                     await edge
                     continue
                 current = self.queue.popleft()
+                self.offered = current
                 current.offer_cycle = self.cycle()
                 dut.s_axis_rec_tdata.value = int.from_bytes(current.record.encode(), "little")
                 dut.s_axis_rec_tvalid.value = 1
@@ -118,6 +124,7 @@ class RecordPort:
                     listener(current)
                 current.accepted.set()
                 current = None
+                self.offered = None
                 if not self.queue:
                     dut.s_axis_rec_tvalid.value = 0
             else:

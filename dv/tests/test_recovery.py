@@ -66,6 +66,10 @@ async def check_recovery(env):
             )
         naks += len(qp.nak_psns)
         discarded += sum(count for _, count in qp.restarts)
+
+        # a rewind taken before an error move counts its PSNs though nothing is resent
+        if qp.rewind_psn is not None and qp.state != L.QPS_RTS:
+            discarded += psn_diff(qp.next_psn, qp.rewind_psn)
         for psn, count in qp.restarts:
             env.log.info("QP %d restarted at 0x%06x, %d PSNs discarded", qpn, psn, count)
     seen_naks = await env.read(REG_CNT_NAK_SEQ)
@@ -638,14 +642,18 @@ async def test_random_recovery(dut, seed):
     await env.wait_for(lambda: env.model.qps[modified].sent_packets >= 8, "traffic on the QP to modify",
                        budget=100000, poll=50)
     env.peer.hold()
-    await env.wait_for(lambda: not env.records.queue, "record port drained", budget=20000)
-    await ClockCycles(dut.clk, 200)
+    await env.wait_for(env.records.idle, "record port drained", budget=20000)
     await env.modify_qp(modified, L.QPS_ERROR)
     env.peer.release()
     for qpn in (fatal, modified):
         for _ in range(3):
             await env.post(qpn, random_wqe(env, env.qps[qpn].config.mtu))
     await env.wait_done(budget=600000)
+
+    # packets of the failing QP checked in after the failed one never reach the wire
+    image = await env.read_qp(failing)
+    send_psn = (image >> 488) & 0xFFFFFF
+    env.unsent_packets += psn_diff(send_psn, env.model.qps[failing].next_psn)
 
     env.log.info("seed %d: %d requests lost, %d request frames", seed, link.lost, env.request_frames)
     await check_recovery(env)
