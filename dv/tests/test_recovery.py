@@ -9,10 +9,10 @@ from cocotb.triggers import ClockCycles, Event
 
 from tb import layouts as L
 from tb.env import Env
-from tb.frames import parse_frame
 from tb.host import ReadTiming
 from tb.layouts import Record
-from tb.model import OP_READ_REQUEST, REQUEST_OPCODES, packet_count, psn_add, psn_diff
+from tb.model import OP_READ_REQUEST, packet_count, psn_add, psn_diff
+from tb.system import requests_of, wire_restarts
 
 REG_CNT_RETX    = 0x0118
 REG_CNT_NAK_SEQ = 0x0124
@@ -22,33 +22,6 @@ PSN_TOP = 1 << 24
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
-
-
-def wire_restarts(env, qpn):
-    """(PSN before, PSN after) wherever a request of the QP does not follow the one before it.
-    Only for QPs that send no Read request, whose PSN step is one."""
-    restarts = []
-    previous = None
-    for _, _, frame_qpn, opcode, psn, _ in env.frame_log:
-        if frame_qpn != qpn or opcode not in REQUEST_OPCODES:
-            continue
-        if previous is not None and psn != psn_add(previous, 1):
-            restarts.append((previous, psn))
-        previous = psn
-    return restarts
-
-
-def requests_of(env, qpn):
-    """Every request packet of the QP seen on the wire, in order."""
-    dest = env.qps[qpn].config.dest_qpn.to_bytes(3, "big")
-    packets = []
-    for frame in env.captured[env.frames_at_reset:]:
-        if bytes(frame[47:50]) != dest:
-            continue
-        packet, _ = parse_frame(frame)
-        if packet.opcode in REQUEST_OPCODES:
-            packets.append(packet)
-    return packets
 
 
 async def check_recovery(env):
