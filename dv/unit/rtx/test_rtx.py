@@ -1211,6 +1211,18 @@ def check_all_completed(bench, requesters):
 # -----------------------------------------------------------------------------
 
 
+async def restart_with_send(bench, requester, psn, cycles):
+    """Configure the QP again at a new PSN, send one Send and check that its ACK completes it."""
+    requester.psn = psn
+    requester.configure()
+    await bench.run(5)
+    requester.message(WQE_SEND, 1)
+    await bench.run(cycles)
+    bench.ack.queue.append({"qpn": requester.qpn, "psn": psn})
+    await bench.drain(400)
+    assert bench.got.get(requester.qpn, 0) == 1
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_coalesced_random(dut):
     """Random messages on eight QPs, coalesced ACKs, Read responses, duplicates."""
@@ -1388,14 +1400,7 @@ async def test_drops(dut):
     assert bench.credits == 6
 
     # a later configuration of an idle QP starts a new PSN space
-    idle.psn = 70000
-    idle.configure()
-    await bench.run(5)
-    idle.message(WQE_SEND, 1)
-    await bench.run(10)
-    bench.ack.queue.append({"qpn": 10, "psn": 70000})
-    await bench.drain(400)
-    assert bench.got.get(10, 0) == 1
+    await restart_with_send(bench, idle, 70000, 10)
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -1875,14 +1880,7 @@ async def test_modify_reset(dut):
     assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the reset"
 
     # written again, the QP starts a new PSN space
-    qp.psn = 5000
-    qp.configure()
-    await bench.run(5)
-    qp.message(WQE_SEND, 1)
-    await bench.run(20)
-    bench.ack.queue.append({"qpn": 26, "psn": 5000})
-    await bench.drain(400)
-    assert bench.got.get(26, 0) == 1
+    await restart_with_send(bench, qp, 5000, 20)
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
