@@ -104,6 +104,8 @@ FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
 FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.sv \
                  rtl/lyr_qpc_store.sv rtl/lyr_cmpl_writer.sv rtl/lyr_dma_issue.sv \
                  rtl/lyr_axi_master.sv \
+                 dv/formal/lyr_formal_reset.sv dv/formal/lyr_formal_watch.sv \
+                 dv/formal/lyr_formal_hold.sv \
                  dv/formal/lyr_fifo_order.sv dv/formal/lyr_qpc_own.sv \
                  dv/formal/lyr_cmpl_order.sv dv/formal/lyr_dma_tags.sv \
                  dv/formal/lyr_axi_route.sv \

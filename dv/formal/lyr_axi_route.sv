@@ -33,44 +33,65 @@ module lyr_axi_route
   // is held with its data until accepted, as AXI requires of both sides.
   logic    dma_ar_valid;
   axi_ar_t dma_ar;
+  axi_ar_t dma_ar_new;
   logic    dma_ar_ready;
   logic    wqe_ar_valid;
   axi_ar_t wqe_ar;
+  axi_ar_t wqe_ar_new;
   logic    wqe_ar_ready;
   logic    rvalid;
   axi_r_t  r_beat;
+  axi_r_t  r_beat_new;
   logic    rready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_ar_valid <= 1'b0;
-      dma_ar       <= '0;
-      wqe_ar_valid <= 1'b0;
-      wqe_ar       <= '0;
-      rvalid       <= 1'b0;
-      r_beat       <= '0;
-    end else begin
-      if (!dma_ar_valid || dma_ar_ready) begin
-        dma_ar_valid <= dma_new;
-        dma_ar       <= '0;
-        dma_ar.id    <= AXI_ID_W'(dma_new_id);
-        dma_ar.len   <= 8'(new_len);
-      end
-      if (!wqe_ar_valid || wqe_ar_ready) begin
-        wqe_ar_valid <= wqe_new;
-        wqe_ar       <= '0;
-        wqe_ar.id    <= AXI_ID_WQE_BASE | AXI_ID_W'(wqe_new_id);
-        wqe_ar.len   <= {4'd0, ~new_len};
-      end
-      if (!rvalid || rready) begin
-        rvalid      <= r_new;
-        r_beat.id   <= r_new_id;
-        r_beat.data <= {(DATA_W / 8) {r_new_data}};
-        r_beat.resp <= r_new_data[1:0];
-        r_beat.last <= r_new_last;
-      end
-    end
+  always_comb begin
+    dma_ar_new      = '0;
+    dma_ar_new.id   = AXI_ID_W'(dma_new_id);
+    dma_ar_new.len  = 8'(new_len);
+    wqe_ar_new      = '0;
+    wqe_ar_new.id   = AXI_ID_WQE_BASE | AXI_ID_W'(wqe_new_id);
+    wqe_ar_new.len  = {4'd0, ~new_len};
+    r_beat_new.id   = r_new_id;
+    r_beat_new.data = {(DATA_W / 8) {r_new_data}};
+    r_beat_new.resp = r_new_data[1:0];
+    r_beat_new.last = r_new_last;
   end
+
+  lyr_formal_hold #(
+      .T(axi_ar_t)
+  ) u_dma_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(dma_new),
+      .new_data (dma_ar_new),
+      .valid    (dma_ar_valid),
+      .data     (dma_ar),
+      .ready    (dma_ar_ready)
+  );
+
+  lyr_formal_hold #(
+      .T(axi_ar_t)
+  ) u_wqe_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(wqe_new),
+      .new_data (wqe_ar_new),
+      .valid    (wqe_ar_valid),
+      .data     (wqe_ar),
+      .ready    (wqe_ar_ready)
+  );
+
+  lyr_formal_hold #(
+      .T(axi_r_t)
+  ) u_r_beat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(r_new),
+      .new_data (r_beat_new),
+      .valid    (rvalid),
+      .data     (r_beat),
+      .ready    (rready)
+  );
 
   // ===========================================================================
   // Unit
@@ -198,7 +219,17 @@ module lyr_axi_route
   assign r_to_wqe  = wqe_r_valid && wqe_ready;
   assign r_out     = (dma_r_valid && dma_ready) || r_to_wqe;
   assign r_taken   = r_to_wqe ? wqe_r : dma_r;
-  assign watch_now = armed ? watch : pick;
+
+  lyr_formal_watch #(
+      .SEQ_W(SEQ_W)
+  ) u_watch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (pick),
+      .armed    (armed),
+      .watch    (watch),
+      .watch_now(watch_now)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,8 +237,6 @@ module lyr_axi_route
       ar_out_count <= '0;
       r_in_count   <= '0;
       r_out_count  <= '0;
-      armed        <= 1'b0;
-      watch        <= '0;
       ar_seen      <= 1'b0;
       ar_done      <= 1'b0;
       ar_watched   <= '0;
@@ -215,10 +244,6 @@ module lyr_axi_route
       r_done       <= 1'b0;
       r_watched    <= '0;
     end else begin
-      if (!armed) begin
-        armed <= 1'b1;
-        watch <= pick;
-      end
       if (ar_in) ar_in_count <= ar_in_count + 1'b1;
       if (ar_out) ar_out_count <= ar_out_count + 1'b1;
       if (r_in) r_in_count <= r_in_count + 1'b1;
@@ -308,14 +333,13 @@ module lyr_axi_route
       (!u_master.u_ar_skid.skid_valid || u_master.u_ar_skid.main_valid) &&
       (!u_master.u_r_skid.skid_valid || u_master.u_r_skid.main_valid);
 
+  lyr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
 `ifdef FORMAL
-  // the proof starts in reset
-  logic first_cycle = 1'b1;
-
-  always_ff @(posedge clk) first_cycle <= 1'b0;
-
   always_comb begin
-    if (first_cycle) assume (!rst_n);
     if (rst_n) begin
       assert (ar_order_ok);
       assert (r_route_ok);

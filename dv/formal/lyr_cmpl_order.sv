@@ -36,23 +36,30 @@ module lyr_cmpl_order
 
   logic  cmpl_valid;
   cmpl_t cmpl;
+  cmpl_t cmpl_new;
   logic  cmpl_ready;
   logic  accept;
 
   assign accept = cmpl_valid && cmpl_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmpl_valid <= 1'b0;
-      cmpl       <= '0;
-    end else if (!cmpl_valid || cmpl_ready) begin
-      cmpl_valid   <= new_valid;
-      cmpl         <= '0;
-      cmpl.cqn     <= CQN_W'(new_cq);
-      cmpl.wqe_idx <= new_wqe;
-      cmpl.qpn     <= QPN_W'(new_wqe);
-    end
+  always_comb begin
+    cmpl_new         = '0;
+    cmpl_new.cqn     = CQN_W'(new_cq);
+    cmpl_new.wqe_idx = new_wqe;
+    cmpl_new.qpn     = QPN_W'(new_wqe);
   end
+
+  lyr_formal_hold #(
+      .T(cmpl_t)
+  ) u_source (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .new_valid(new_valid),
+      .new_data (cmpl_new),
+      .valid    (cmpl_valid),
+      .data     (cmpl),
+      .ready    (cmpl_ready)
+  );
 
   // ===========================================================================
   // CQ table and host
@@ -157,10 +164,20 @@ module lyr_cmpl_order
   logic              adv_matched;
   cqe_t              entry;
 
-  assign aw_done   = aw_valid && aw_ready;
-  assign w_done    = w_valid && w_ready;
-  assign watch_now = armed ? watch : pick;
-  assign entry     = cqe_t'(w.data);
+  assign aw_done = aw_valid && aw_ready;
+  assign w_done  = w_valid && w_ready;
+  assign entry   = cqe_t'(w.data);
+
+  lyr_formal_watch #(
+      .SEQ_W(SEQ_W)
+  ) u_watch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (pick),
+      .armed    (armed),
+      .watch    (watch),
+      .watch_now(watch_now)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,18 +185,12 @@ module lyr_cmpl_order
       addressed   <= '0;
       written     <= '0;
       advanced    <= '0;
-      armed       <= 1'b0;
-      watch       <= '0;
       seen        <= 1'b0;
       watch_cq    <= 1'b0;
       watch_wqe   <= '0;
       w_matched   <= 1'b0;
       adv_matched <= 1'b0;
     end else begin
-      if (!armed) begin
-        armed <= 1'b1;
-        watch <= pick;
-      end
       if (accept) taken <= taken + 1'b1;
       if (aw_done) addressed <= addressed + 1'b1;
       if (w_done) written <= written + 1'b1;
@@ -360,14 +371,13 @@ module lyr_cmpl_order
   )) && (!w_valid || !seen || written != watch || w_matched ||
          (entry.wqe_idx == watch_wqe && entry.qpn == 16'(QPN_W'(watch_wqe))));
 
+  lyr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
 `ifdef FORMAL
-  // the proof starts in reset
-  logic first_cycle = 1'b1;
-
-  always_ff @(posedge clk) first_cycle <= 1'b0;
-
   always_comb begin
-    if (first_cycle) assume (!rst_n);
     if (rst_n) begin
       assert (slot_ok);
       assert (data_ok);

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL --top lyr_dma_tags lyr_pkg.sv lyr_skid.sv lyr_fifo.sv lyr_dma_issue.sv lyr_dma_tags.sv
+read_slang -DFORMAL --top lyr_dma_tags lyr_pkg.sv lyr_skid.sv lyr_fifo.sv lyr_dma_issue.sv lyr_formal_reset.sv lyr_formal_watch.sv lyr_dma_tags.sv
 prep -flatten -top lyr_dma_tags
 async2sync
 
@@ -14,4 +14,6 @@ rtl/lyr_pkg.sv
 rtl/lyr_skid.sv
 rtl/lyr_fifo.sv
 rtl/lyr_dma_issue.sv
+dv/formal/lyr_formal_reset.sv
+dv/formal/lyr_formal_watch.sv
 dv/formal/lyr_dma_tags.sv

@@ -240,15 +240,23 @@ module lyr_dma_tags
   logic                watch_beat_now;
 
   assign read_take      = acc_valid && !acc_inline;
-  assign watch_now      = armed ? watch : pick;
   assign watch_beat_now = watch_live && r_done && PKT_W'(r_tag) == watch_tag;
+
+  lyr_formal_watch #(
+      .SEQ_W(SEQ_W)
+  ) u_watch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pick     (pick),
+      .armed    (armed),
+      .watch    (watch),
+      .watch_now(watch_now)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken        <= '0;
       issued       <= '0;
-      armed        <= 1'b0;
-      watch        <= '0;
       watch_taken  <= 1'b0;
       watch_live   <= 1'b0;
       watch_done   <= 1'b0;
@@ -261,10 +269,6 @@ module lyr_dma_tags
       probe_last   <= 1'b0;
       probe_error  <= 1'b0;
     end else begin
-      if (!armed) begin
-        armed <= 1'b1;
-        watch <= pick;
-      end
       if (read_take) taken <= taken + 1'b1;
       if (ar_done) issued <= issued + 1'b1;
       if (read_take && taken == watch_now && !watch_taken) begin
@@ -320,14 +324,13 @@ module lyr_dma_tags
        ret_valid == probe_last && fail_valid == probe_error &&
        (!ret_valid || ret_slot == watch_slot) && (!fail_valid || fail_slot == watch_slot));
 
+  lyr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
 `ifdef FORMAL
-  // the proof starts in reset
-  logic first_cycle = 1'b1;
-
-  always_ff @(posedge clk) first_cycle <= 1'b0;
-
   always_comb begin
-    if (first_cycle) assume (!rst_n);
     if (rst_n) begin
       assert (fresh_ok);
       assert (count_ok);

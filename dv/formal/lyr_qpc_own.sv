@@ -19,6 +19,11 @@ module lyr_qpc_own
   localparam int CLIENTS = 4;
   localparam int QP_W = $clog2(QPS);
 
+  typedef struct packed {
+    qpc_op_e         op;
+    logic [QP_W-1:0] qp;
+  } client_req_t;
+
   localparam lyr_cfg_t CFG = '{
       num_qp: LYR_CFG.num_qp,
       wqe_slots: LYR_CFG.wqe_slots,
@@ -42,29 +47,28 @@ module lyr_qpc_own
   // checked out and a check-in one that is, as the scheduler's busy bit and the
   // segmenter guarantee.
 
-  logic     [CLIENTS-1:0] req_valid;
-  qpc_req_t               req        [CLIENTS];
-  logic     [CLIENTS-1:0] req_ready;
-  logic     [CLIENTS-1:0] rsp_valid;
-  qpc_rsp_t               rsp        [CLIENTS];
-  logic                   active;
-  logic                   ram_access;
+  logic        [CLIENTS-1:0] req_valid;
+  qpc_req_t                  req        [CLIENTS];
+  logic        [CLIENTS-1:0] req_ready;
+  logic        [CLIENTS-1:0] rsp_valid;
+  qpc_rsp_t                  rsp        [CLIENTS];
+  logic                      active;
+  logic                      ram_access;
 
-  logic     [CLIENTS-1:0] pending;
-  qpc_op_e                pending_op [CLIENTS];
-  logic     [   QP_W-1:0] pending_qp [CLIENTS];
-  logic     [    QPS-1:0] owned;
-  logic     [    QPS-1:0] owned_next;
-  logic     [CLIENTS-1:0] accept;
-  qpc_op_e                new_op     [CLIENTS];
-  logic     [CLIENTS-1:0] new_legal;
+  logic        [    QPS-1:0] owned;
+  logic        [    QPS-1:0] owned_next;
+  logic        [CLIENTS-1:0] accept;
+  qpc_op_e                   new_op     [CLIENTS];
+  logic        [CLIENTS-1:0] new_legal;
+  client_req_t               new_req    [CLIENTS];
+  client_req_t               pending    [CLIENTS];
 
   assign accept = req_valid & req_ready;
 
   always_comb begin
     owned_next = owned;
-    if (accept[0] && pending_op[0] == QPC_CHECKOUT) owned_next[pending_qp[0]] = 1'b1;
-    if (accept[1]) owned_next[pending_qp[1]] = 1'b0;
+    if (accept[0] && pending[0].op == QPC_CHECKOUT) owned_next[pending[0].qp] = 1'b1;
+    if (accept[1]) owned_next[pending[1].qp] = 1'b0;
   end
 
   always_comb begin
@@ -72,37 +76,37 @@ module lyr_qpc_own
     new_op[1] = QPC_CHECKIN;
     new_op[2] = new_write[2] ? QPC_WRITE : QPC_READ;
     new_op[3] = new_write[3] ? QPC_WRITE : QPC_READ;
-    for (int c = 0; c < CLIENTS; c++) new_legal[c] = new_valid[c];
+    for (int c = 0; c < CLIENTS; c++) begin
+      new_legal[c]  = new_valid[c];
+      new_req[c].op = new_op[c];
+      new_req[c].qp = QP_W'(new_qpn[c]);
+    end
     if (new_op[0] == QPC_CHECKOUT && owned_next[new_qpn[0]]) new_legal[0] = 1'b0;
     if (!owned_next[new_qpn[1]]) new_legal[1] = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= '0;
-      owned   <= '0;
-      for (int c = 0; c < CLIENTS; c++) begin
-        pending_op[c] <= QPC_READ;
-        pending_qp[c] <= '0;
-      end
-    end else begin
-      owned <= owned_next;
-      for (int c = 0; c < CLIENTS; c++) begin
-        if (!pending[c] || accept[c]) begin
-          pending[c]    <= new_legal[c];
-          pending_op[c] <= new_op[c];
-          pending_qp[c] <= QP_W'(new_qpn[c]);
-        end
-      end
-    end
+    if (!rst_n) owned <= '0;
+    else owned <= owned_next;
   end
 
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      req_valid[c] = pending[c];
-      req[c]       = '0;
-      req[c].op    = pending_op[c];
-      req[c].qpn   = QPN_W'(pending_qp[c]);
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    lyr_formal_hold #(
+        .T(client_req_t)
+    ) u_hold (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .new_valid(new_legal[c]),
+        .new_data (new_req[c]),
+        .valid    (req_valid[c]),
+        .data     (pending[c]),
+        .ready    (req_ready[c])
+    );
+
+    always_comb begin
+      req[c]     = '0;
+      req[c].op  = pending[c].op;
+      req[c].qpn = QPN_W'(pending[c].qp);
     end
   end
 
@@ -162,14 +166,13 @@ module lyr_qpc_own
   assign checkin_ok = !(u_store.serve && u_store.is_checkin) || u_store.hit;
   assign owner_ok   = held == (owned ^ moving);
 
+  lyr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
 `ifdef FORMAL
-  // the proof starts in reset
-  logic first_cycle = 1'b1;
-
-  always_ff @(posedge clk) first_cycle <= 1'b0;
-
   always_comb begin
-    if (first_cycle) assume (!rst_n);
     if (rst_n) begin
       assert (unique_ok);
       assert (checkin_ok);
