@@ -15,7 +15,7 @@ module tb_formal;
 
   logic [ 3:0] qpc_valid;
   logic [ 3:0] qpc_write;
-  logic [ 1:0] qpc_qpn         [4];
+  logic [ 1:0] qpc_qpn          [4];
 
   logic        cmpl_valid;
   logic        cmpl_cq;
@@ -55,6 +55,20 @@ module tb_formal;
   logic        axi_dma_ready;
   logic        axi_wqe_ready;
   logic [ 3:0] axi_pick;
+
+  logic        region_valid;
+  logic        region_inline;
+  logic        region_last;
+  logic [ 1:0] region_mark;
+  logic        region_ret;
+  logic [ 1:0] region_ret_pick;
+  logic        region_take;
+  logic        region_done;
+  logic        region_load;
+  logic        region_free;
+  logic        region_skip;
+  logic [ 1:0] region_skip_pick;
+  logic [ 3:0] region_pick;
 
   lyr_fifo_order #(
       .DEPTH(3)
@@ -149,6 +163,46 @@ module tb_formal;
       .pick      (axi_pick)
   );
 
+  lyr_dma_regions #(
+      .REGIONS(3)
+  ) u_dma_regions3 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .new_valid (region_valid),
+      .new_inline(region_inline),
+      .new_last  (region_last),
+      .new_mark  (region_mark),
+      .ret_go    (region_ret),
+      .ret_pick  (region_ret_pick),
+      .take_go   (region_take),
+      .done_go   (region_done),
+      .load_go   (region_load),
+      .free_go   (region_free),
+      .skip_go   (region_skip),
+      .skip_pick (region_skip_pick),
+      .pick      (region_pick)
+  );
+
+  lyr_dma_regions #(
+      .REGIONS(5)
+  ) u_dma_regions5 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .new_valid (region_valid),
+      .new_inline(region_inline),
+      .new_last  (region_last),
+      .new_mark  (region_mark),
+      .ret_go    (region_ret),
+      .ret_pick  (region_ret_pick),
+      .take_go   (region_take),
+      .done_go   (region_done),
+      .load_go   (region_load),
+      .free_go   (region_free),
+      .skip_go   (region_skip),
+      .skip_pick (region_skip_pick),
+      .pick      (region_pick)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -169,6 +223,8 @@ module tb_formal;
     {axi_dma_new, axi_dma_id, axi_wqe_new, axi_wqe_id, axi_len, axi_arready, axi_pick} = '0;
     {axi_r_new, axi_r_id, axi_r_data, axi_r_last, axi_dma_ready, axi_wqe_ready} = '0;
     {dma_new_slot, dma_open_slot, dma_new_region, dma_ar_ready, dma_r_go, dma_r_tag, dma_r_error, dma_pick} = '0;
+    {region_valid, region_inline, region_last, region_mark, region_ret, region_ret_pick, region_take} = '0;
+    {region_done, region_load, region_free, region_skip, region_skip_pick, region_pick} = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n     = (cycle % 200) > 2;
@@ -180,44 +236,59 @@ module tb_formal;
       qpc_write = 4'($urandom);
       for (int client = 0; client < 4; client++) qpc_qpn[client] = 2'($urandom);
 
-      cmpl_valid      = $urandom_range(0, 2) != 0;
-      cmpl_cq         = 1'($urandom);
-      cmpl_wqe        = 16'($urandom);
-      cmpl_consume    = 2'($urandom) & 2'($urandom);
-      cmpl_aw_ready   = $urandom_range(0, 3) != 0;
-      cmpl_w_ready    = $urandom_range(0, 3) != 0;
-      cmpl_b_go       = 1'($urandom);
-      cmpl_pick       = 7'($urandom);
+      cmpl_valid = $urandom_range(0, 2) != 0;
+      cmpl_cq = 1'($urandom);
+      cmpl_wqe = 16'($urandom);
+      cmpl_consume = 2'($urandom) & 2'($urandom);
+      cmpl_aw_ready = $urandom_range(0, 3) != 0;
+      cmpl_w_ready = $urandom_range(0, 3) != 0;
+      cmpl_b_go = 1'($urandom);
+      cmpl_pick = 7'($urandom);
 
-      dma_valid       = 1'($urandom);
-      dma_pay         = 11'($urandom_range(0, 1500));
-      dma_inline      = $urandom_range(0, 3) == 0;
-      dma_offset      = 9'($urandom);
-      dma_len         = 10'($urandom_range(1, 512));
-      dma_slot_free   = $urandom_range(0, 3) != 0;
+      dma_valid = 1'($urandom);
+      dma_pay = 11'($urandom_range(0, 1500));
+      dma_inline = $urandom_range(0, 3) == 0;
+      dma_offset = 9'($urandom);
+      dma_len = 10'($urandom_range(1, 512));
+      dma_slot_free = $urandom_range(0, 3) != 0;
       dma_region_free = $urandom_range(0, 3) != 0;
-      dma_new_slot    = 2'($urandom);
-      dma_open_slot   = 2'($urandom);
-      dma_new_region  = 3'($urandom);
-      dma_ar_ready    = 1'($urandom);
-      dma_r_go        = $urandom_range(0, 3) != 0;
-      dma_r_tag       = 2'($urandom);
-      dma_r_error     = $urandom_range(0, 15) == 0;
-      dma_pick        = 4'($urandom);
+      dma_new_slot = 2'($urandom);
+      dma_open_slot = 2'($urandom);
+      dma_new_region = 3'($urandom);
+      dma_ar_ready = 1'($urandom);
+      dma_r_go = $urandom_range(0, 3) != 0;
+      dma_r_tag = 2'($urandom);
+      dma_r_error = $urandom_range(0, 15) == 0;
+      dma_pick = 4'($urandom);
 
-      axi_dma_new     = $urandom_range(0, 2) != 0;
-      axi_dma_id      = 5'($urandom);
-      axi_wqe_new     = $urandom_range(0, 2) != 0;
-      axi_wqe_id      = 5'($urandom);
-      axi_len         = 4'($urandom);
-      axi_arready     = $urandom_range(0, 3) != 0;
-      axi_r_new       = 1'($urandom);
-      axi_r_id        = 6'($urandom);
-      axi_r_data      = 8'($urandom);
-      axi_r_last      = 1'($urandom);
-      axi_dma_ready   = $urandom_range(0, 3) != 0;
-      axi_wqe_ready   = $urandom_range(0, 3) != 0;
-      axi_pick        = 4'($urandom);
+      axi_dma_new = $urandom_range(0, 2) != 0;
+      axi_dma_id = 5'($urandom);
+      axi_wqe_new = $urandom_range(0, 2) != 0;
+      axi_wqe_id = 5'($urandom);
+      axi_len = 4'($urandom);
+      axi_arready = $urandom_range(0, 3) != 0;
+      axi_r_new = 1'($urandom);
+      axi_r_id = 6'($urandom);
+      axi_r_data = 8'($urandom);
+      axi_r_last = 1'($urandom);
+      axi_dma_ready = $urandom_range(0, 3) != 0;
+      axi_wqe_ready = $urandom_range(0, 3) != 0;
+      axi_pick = 4'($urandom);
+
+
+      region_valid = 1'($urandom);
+      region_inline = $urandom_range(0, 3) == 0;
+      region_last = 1'($urandom);
+      region_mark = 2'($urandom);
+      region_ret = $urandom_range(0, 3) != 0;
+      region_ret_pick = 2'($urandom);
+      region_take = 1'($urandom);
+      region_done = 1'($urandom);
+      region_load = 1'($urandom);
+      region_free = 1'($urandom);
+      region_skip = $urandom_range(0, 3) == 0;
+      region_skip_pick = 2'($urandom);
+      region_pick = 4'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;
