@@ -102,13 +102,15 @@ coverage:
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
 FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.sv \
-                 rtl/lyr_qpc_store.sv rtl/lyr_cmpl_writer.sv \
+                 rtl/lyr_ram_1r1w.sv rtl/lyr_qpc_store.sv rtl/lyr_cmpl_writer.sv \
                  rtl/lyr_dma_issue.sv rtl/lyr_dma_tracker.sv rtl/lyr_axi_master.sv \
+                 rtl/lyr_closer_fifo.sv \
                  dv/formal/lyr_formal_reset.sv dv/formal/lyr_formal_watch.sv \
                  dv/formal/lyr_formal_hold.sv \
                  dv/formal/lyr_fifo_order.sv dv/formal/lyr_qpc_own.sv \
                  dv/formal/lyr_cmpl_order.sv dv/formal/lyr_dma_tags.sv \
-                 dv/formal/lyr_axi_route.sv dv/formal/lyr_dma_regions.sv \
+                 dv/formal/lyr_axi_route.sv dv/formal/lyr_closer_start.sv \
+                 dv/formal/lyr_dma_regions.sv \
                  dv/formal/tb_formal.sv
 
 # Every proof task must end in PASS, and the same properties then run as

@@ -56,6 +56,13 @@ module tb_formal;
   logic        axi_wqe_ready;
   logic [ 3:0] axi_pick;
 
+  logic        closer_go;
+  logic [ 8:0] closer_beats;
+  logic [ 6:0] closer_start;
+  logic [ 8:0] closer_safe;
+  logic        closer_drop;
+  logic        closer_ready;
+
   logic        region_valid;
   logic        region_inline;
   logic        region_last;
@@ -163,6 +170,36 @@ module tb_formal;
       .pick      (axi_pick)
   );
 
+  lyr_closer_start #(
+      .DEPTH  (4),
+      .BEAT_W (3),
+      .LATENCY(0)
+  ) u_closer_start4 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .go       (closer_go),
+      .new_beats(closer_beats[2:0]),
+      .new_start(closer_start[2:0]),
+      .new_safe (closer_safe[2:0]),
+      .new_drop (closer_drop),
+      .tx_tready(closer_ready)
+  );
+
+  lyr_closer_start #(
+      .DEPTH  (64),
+      .BEAT_W (9),
+      .LATENCY(5)
+  ) u_closer_start64 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .go       (closer_go),
+      .new_beats(closer_beats),
+      .new_start(closer_start),
+      .new_safe (closer_safe),
+      .new_drop (closer_drop),
+      .tx_tready(closer_ready)
+  );
+
   lyr_dma_regions #(
       .REGIONS(3)
   ) u_dma_regions3 (
@@ -223,6 +260,7 @@ module tb_formal;
     {axi_dma_new, axi_dma_id, axi_wqe_new, axi_wqe_id, axi_len, axi_arready, axi_pick} = '0;
     {axi_r_new, axi_r_id, axi_r_data, axi_r_last, axi_dma_ready, axi_wqe_ready} = '0;
     {dma_new_slot, dma_open_slot, dma_new_region, dma_ar_ready, dma_r_go, dma_r_tag, dma_r_error, dma_pick} = '0;
+    {closer_go, closer_beats, closer_start, closer_safe, closer_drop, closer_ready} = '0;
     {region_valid, region_inline, region_last, region_mark, region_ret, region_ret_pick, region_take} = '0;
     {region_done, region_load, region_free, region_skip, region_skip_pick, region_pick} = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -275,6 +313,13 @@ module tb_formal;
       axi_wqe_ready = $urandom_range(0, 3) != 0;
       axi_pick = 4'($urandom);
 
+      // short frames with small start counts, as well as long ones
+      closer_go = $urandom_range(0, 3) != 0;
+      closer_beats = $urandom_range(0, 1) ? 9'($urandom_range(0, 7)) : 9'($urandom_range(2, 140));
+      closer_start = $urandom_range(0, 1) ? 7'($urandom_range(0, 4)) : 7'($urandom_range(1, 64));
+      closer_safe = 9'($urandom_range(1, 2));
+      closer_drop = $urandom_range(0, 7) == 0;
+      closer_ready = $urandom_range(0, 3) != 0;
 
       region_valid = 1'($urandom);
       region_inline = $urandom_range(0, 3) == 0;
