@@ -173,19 +173,23 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 
 ``make formal`` proves properties of the units whose ordering and ownership rules random traffic reaches
 least often. Each proof runs the unit's own RTL at a reduced size inside a harness under ``dv/formal/``. The
-harness drives the unit's inputs within the rules of its neighbours, numbers the transfers it hands over,
-follows one transfer chosen freely at the start, and checks that transfer where it leaves. The same checks
-then run as concurrent assertions in the simulator for 20,000 random cycles with resets between runs, where
-the RTL's own assertions also check the harness against the input rules of each unit.
+harness drives the unit's inputs within the rules of its neighbours and numbers the transfers it hands over.
+It either follows one transfer chosen freely at the start and checks that transfer where it leaves, or
+writes each transfer's number into its data. The same checks then run as concurrent assertions in the
+simulator for 20,000 random cycles with resets between runs, where the RTL's own assertions also check the
+harness against the input rules of each unit. The harnesses share three small modules: the reset at the
+start of a proof (``lyr_formal_reset``), the choice of the watched number (``lyr_formal_watch``) and a
+request held until accepted (``lyr_formal_hold``).
 
 The proofs and their sizes are listed in the following table. Every proof is unbounded: PDR proves the
 property directly, and k-induction proves it together with lemmas that tie each pipeline stage to the
-harness counts.
+harness counts. The lemmas are checked in the same run and in the simulator.
 
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 | Proof                  | Unit                       | Properties                               | Size                  | Engine        |
 +========================+============================+==========================================+=======================+===============+
-| ``lyr_fifo_order``     | ``lyr_fifo``, ``lyr_skid`` | order, no loss, no invented transfer     | depth 3 and 4         | PDR           |
+| ``lyr_fifo_order``     | ``lyr_fifo``, ``lyr_skid`` | order, no loss, no invented transfer     | depth 3 and 4         | k-induction,  |
+|                        |                            |                                          |                       | depth 6       |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 | ``lyr_qpc_own``        | ``lyr_qpc_store``          | at most one checkout entry per QP, a     | 2 and 3 entries,      | PDR           |
 |                        |                            | check-in finds its entry, an entry       | 4 QPs, 4 clients,     |               |
@@ -196,6 +200,19 @@ harness counts.
 |                        |                            | tag freed exactly once, every beat of a  | interleaved returns   |               |
 |                        |                            | read written to its region and beat,     |                       |               |
 |                        |                            | return and error reported for its packet |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_dma_regions``    | ``lyr_dma_tracker``        | no region handed out while its read is   | 3 and 5 regions,      | k-induction,  |
+|                        |                            | in use, a region free exactly while      | 4 tags, skips of 0 to |               |
+|                        |                            | fewer reads than regions are in use,     | 3 reads               | depth 8       |
+|                        |                            | each read loaded or skipped once and in  |                       |               |
+|                        |                            | order, a loaded read finds its own       |                       |               |
+|                        |                            | region and fields                        |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_closer_start``   | ``lyr_closer_fifo``        | start rule, ``tvalid`` held from the     | 64-beat FIFO cut to 4 | k-induction,  |
+|                        |                            | first to the last beat of a frame,       | beats, 2 frames of up | depth 6       |
+|                        |                            | beats in order with dropped frames       | to 7 beats, beats in  |               |
+|                        |                            | removed                                  | the FIFO in their     |               |
+|                        |                            |                                          | issue cycle           |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 | ``lyr_cmpl_order``     | ``lyr_cmpl_writer``        | each CQE written at the slot its CQ's    | 2 CQs of 16 entries,  | k-induction,  |
 |                        |                            | producer index names with the phase of   | host consumes at will | depth 6       |
@@ -210,9 +227,57 @@ harness counts.
 |                        |                            | while ARREADY is high                    |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 
+5.1 Frame FIFO start rule
+-------------------------
+
+The closer writes each beat of a frame into the frame FIFO as it leaves the CRC, and the reader learns of
+the frame at its safe beat, the last header beat. A frame that ends in a drop never reaches the reader. The
+reader starts the oldest released frame once the FIFO holds its start count of beats, which is the whole
+frame or one beat more than the frame's bubble count, and no more than the FIFO depth. The proof states the
+rule as three properties:
+
+- a frame starts only after its safe beat is written,
+- the frame still being written starts only with its start count of beats in the FIFO,
+- once a frame has started, ``tvalid`` stays high until its last beat is taken.
+
+The third holds only for a writer that keeps pace. A frame that starts before it is whole may idle after its
+first beat for its start count less one cycles, and for no more than the FIFO depth less the CRC latency
+less three. Cycles in which the FIFO has no beat room are not counted. At full size this is 64 − 5 − 3 = 56
+cycles, the limit given for the payload stream (lyr_rnic_tx microarchitecture, section 3.2). The harness
+carries the parity of each beat's number in data bit 0 and checks it at the output. The proof runs with the
+CRC latency taken as zero, where the limit is one idle cycle. The simulator also runs the full FIFO depth
+and CRC latency, without the lemmas.
+
+5.2 Reorder region order
+------------------------
+
+The tracker hands out reorder regions as a ring in the order of the reads and counts the regions in use.
+The harness streamer loads the oldest waiting read once its region is counted, holds at most one loaded
+read, frees it before or as it loads the next, and skips any number of waiting reads while it holds none.
+The proof therefore does not tie a skip to the read count of the failed packet. That tie rests on the
+tracker's simulation assertion of the offered packet (``a_cand_view``) and on the payload DMA unit tests.
+
+5.3 Planted faults
+------------------
+
 Each proof was shown to fail on a copy of its RTL with one planted fault, and the simulation of the same
-checks failed on the same copy. The frame FIFO start rule of ``lyr_closer_fifo`` and the region order of
-``lyr_dma_tracker`` are not proved and rest on the simulation assertions of those units.
+checks failed on the same copy. The faults of the proofs added or changed last are listed in the following
+table.
+
++------------------------+-----------------------------------------------------+------------------------------------+
+| Proof                  | Planted fault                                       | Result                             |
++========================+=====================================================+====================================+
+| ``lyr_fifo_order``     | ``lyr_fifo`` read pointer wraps one entry early     | lemma fails at step 4 (depth 3)    |
+|                        |                                                     | and step 5 (depth 4), order check  |
+|                        |                                                     | fails in simulation                |
++------------------------+-----------------------------------------------------+------------------------------------+
+| ``lyr_dma_regions``    | skip wraps the read pointer only past the region    | lemma fails at step 6 (3 regions), |
+|                        | count (``>`` for ``>=``)                            | load check fails in simulation     |
++------------------------+-----------------------------------------------------+------------------------------------+
+| ``lyr_closer_start``   | frame starts one beat before its start count        | start count check fails at step 3, |
+|                        | (``fill_now + 1 >= start_beats``)                   | ``tvalid`` and start count checks  |
+|                        |                                                     | fail in simulation                 |
++------------------------+-----------------------------------------------------+------------------------------------+
 
 6. Coverage
 ===========
