@@ -255,7 +255,8 @@ The tracker hands out reorder regions as a ring in the order of the reads and co
 The harness streamer loads the oldest waiting read once its region is counted, holds at most one loaded
 read, frees it before or as it loads the next, and skips any number of waiting reads while it holds none.
 The proof therefore does not tie a skip to the read count of the failed packet. That tie rests on the
-tracker's simulation assertion of the offered packet (``a_cand_view``) and on the payload DMA unit tests.
+tracker's simulation assertion of the offered packet (``a_cand_view``) and on the payload DMA unit tests
+of read errors and failed QPs (``unit/dma::test_read_errors``, ``unit/dma::test_failed_qp_halt``).
 
 5.3 Planted faults
 ------------------
