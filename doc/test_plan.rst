@@ -196,8 +196,8 @@ harness counts. The lemmas are checked in the same run and in the simulator.
 |                        |                            | exists exactly while its QP is checked   | RAM data not modelled |               |
 |                        |                            | out                                      |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
-| ``lyr_dma_tags``       | ``lyr_dma_issue``          | no tag issued while outstanding, each    | 4 tags, 8 regions,    | PDR           |
-|                        |                            | tag freed exactly once, every beat of a  | interleaved returns   |               |
+| ``lyr_dma_tags``       | ``lyr_dma_issue``          | no tag issued while outstanding, each    | 4 tags, 8 regions,    | k-induction,  |
+|                        |                            | tag freed exactly once, every beat of a  | interleaved returns   | depth 8       |
 |                        |                            | read written to its region and beat,     |                       |               |
 |                        |                            | return and error reported for its packet |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
@@ -271,6 +271,9 @@ table.
 | ``lyr_fifo_order``     | ``lyr_fifo`` read pointer wraps one entry early     | lemma fails at step 4 (depth 3)    |
 |                        |                                                     | and step 5 (depth 4), order check  |
 |                        |                                                     | fails in simulation                |
++------------------------+-----------------------------------------------------+------------------------------------+
+| ``lyr_dma_tags``       | a tag is freed at every returned beat, not only at  | freed-once check fails at step 7,  |
+|                        | the last                                            | same check fails in simulation     |
 +------------------------+-----------------------------------------------------+------------------------------------+
 | ``lyr_dma_regions``    | skip wraps the read pointer only past the region    | lemma fails at step 6 (3 regions), |
 |                        | count (``>`` for ``>=``)                            | load check fails in simulation     |

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 8
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -DFORMAL --top lyr_dma_tags lyr_pkg.sv lyr_skid.sv lyr_fifo.sv lyr_dma_issue.sv lyr_formal_reset.sv lyr_formal_watch.sv lyr_dma_tags.sv

@@ -324,6 +324,78 @@ module lyr_dma_tags
        ret_valid == probe_last && fail_valid == probe_error &&
        (!ret_valid || ret_slot == watch_slot) && (!fail_valid || fail_slot == watch_slot));
 
+  // ===========================================================================
+  // Proof lemmas
+  // ===========================================================================
+
+  // The induction needs every tag in exactly one place (free, queued for AR,
+  // outstanding, or with its last beat in the return stage), the beat count
+  // of each outstanding read tied to the host, and the watched read tied to
+  // the AR entry or tag that holds it.
+  localparam int AR_DEPTH = 2;
+
+  logic [ TAGS-1:0] queued;
+  logic [ TAGS-1:0] closing;
+  int               ar_index;
+  logic [PKT_W-1:0] watch_queued_tag;
+  logic             track_ok;
+
+  always_comb begin
+    queued = '0;
+    watch_queued_tag = '0;
+    track_ok = (armed || (taken == '0 && !watch_taken)) &&
+        SEQ_W'(taken - issued) == SEQ_W'(u_issue.ar_count) &&
+        int'(u_issue.ar_count) <= AR_DEPTH &&
+        int'(u_issue.u_ar_fifo.wr_ptr) ==
+        (int'(u_issue.u_ar_fifo.rd_ptr) + int'(u_issue.ar_count)) % AR_DEPTH &&
+        u_issue.r1_valid == (u_issue.r1_hit != '0) &&
+        (u_issue.r1_hit & (u_issue.r1_hit - 1'b1)) == '0;
+    for (int entry = 0; entry < AR_DEPTH; entry++) begin
+      ar_index = (int'(u_issue.u_ar_fifo.rd_ptr) + entry) % AR_DEPTH;
+      if (entry < int'(u_issue.ar_count)) begin
+        track_ok &= u_issue.u_ar_fifo.mem[ar_index].id < AXI_ID_W'(TAGS);
+        if (queued[PKT_W'(u_issue.u_ar_fifo.mem[ar_index].id)]) track_ok = 1'b0;
+        queued[PKT_W'(u_issue.u_ar_fifo.mem[ar_index].id)] = 1'b1;
+        track_ok &= u_issue.u_ar_fifo.mem[ar_index].len ==
+            8'(u_issue.tag_last_beat[PKT_W'(u_issue.u_ar_fifo.mem[ar_index].id)]);
+        if (SEQ_W'(entry) == SEQ_W'(watch - issued)) begin
+          watch_queued_tag = PKT_W'(u_issue.u_ar_fifo.mem[ar_index].id);
+        end
+      end
+    end
+    closing = u_issue.r1_last ? u_issue.r1_hit : '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      track_ok &= u_issue.tag_free[tag] == !(queued[tag] || outstanding[tag] || closing[tag]) &&
+          int'(queued[tag]) + int'(outstanding[tag]) + int'(closing[tag]) <= 1 &&
+          (!queued[tag] || (u_issue.tag_beat[tag] == '0 && !u_issue.r1_hit[tag])) &&
+          (!u_issue.r1_hit[tag] || closing[tag] || outstanding[tag]) &&
+          (!outstanding[tag] || (left[tag] != '0 &&
+           int'(u_issue.tag_beat[tag]) + int'(u_issue.r1_hit[tag]) + int'(left[tag]) ==
+           int'(u_issue.tag_last_beat[tag]) + 1));
+    end
+    track_ok &= (!watch_live || watch_taken) && (!watch_done || watch_taken) &&
+        !(watch_live && watch_done) && (!probe_valid || watch_live || watch_done) &&
+        (watch_live || watch_done || watch_beat == '0);
+    if (!watch_taken) track_ok &= taken <= watch && issued <= taken;
+    if (watch_taken && !watch_live && !watch_done) begin
+      track_ok &= SEQ_W'(watch - issued) < SEQ_W'(taken - issued) &&
+          u_issue.tag_region[watch_queued_tag] == watch_region &&
+          u_issue.tag_slot[watch_queued_tag] == watch_slot && !probe_valid;
+    end
+    if (watch_live) begin
+      track_ok &= outstanding[watch_tag] && u_issue.tag_region[watch_tag] == watch_region &&
+          u_issue.tag_slot[watch_tag] == watch_slot &&
+          int'(u_issue.tag_beat[watch_tag]) + int'(u_issue.r1_hit[watch_tag]) == int'(watch_beat) &&
+          probe_valid == u_issue.r1_hit[watch_tag];
+    end
+    if (probe_valid) begin
+      track_ok &= u_issue.r1_hit[watch_tag] && probe_beat == u_issue.tag_beat[watch_tag] &&
+          probe_last == u_issue.r1_last && probe_error == u_issue.r1_err &&
+          probe_last == watch_done && u_issue.tag_region[watch_tag] == watch_region &&
+          u_issue.tag_slot[watch_tag] == watch_slot;
+    end
+  end
+
   lyr_formal_reset u_reset (
       .clk  (clk),
       .rst_n(rst_n)
@@ -336,6 +408,7 @@ module lyr_dma_tags
       assert (count_ok);
       assert (queue_ok);
       assert (route_ok);
+      assert (track_ok);
     end
   end
 `else
@@ -351,6 +424,9 @@ module lyr_dma_tags
   a_beat_route :
   assert property (@(posedge clk) disable iff (!rst_n) route_ok)
   else $error("lyr_dma_tags: beat %0d of read %0d went to the wrong place", probe_beat, watch);
+  a_tag_track :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ok)
+  else $error("lyr_dma_tags: read %0d is not where its number puts it", watch);
 `endif
 
 endmodule
