@@ -227,6 +227,9 @@ harness counts. The lemmas are checked in the same run and in the simulator.
 |                        |                            | while ARREADY is high                    |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 
+``make formal`` runs the ten proof tasks in parallel and then the simulation. It took 36 s on two cores,
+and every task passed. Only ``lyr_qpc_own`` still uses PDR, which takes about 10 s for 3 entries.
+
 5.1 Frame FIFO start rule
 -------------------------
 
