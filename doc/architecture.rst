@@ -68,6 +68,39 @@ keeps the last fetcher able to finish its head. The per-QP lookup compares all 1
 using the ring index modulo 16 as each slot's position, since a QP's slots have consecutive ring indices.
 A QP configuration marks the QP's fetches in flight as stale, and their data is dropped when it returns.
 
+The prefetch unit runs its operations through a four-stage pipeline, one operation per cycle. Its modules
+are listed in the following table.
+
++--------------------------------+-------------------------------------------------------------------------+
+| Module                         | Task                                                                    |
++================================+=========================================================================+
+| ``lyr_wqe_prefetch``           | stage 3 commit, fetch-needed and has-work messages                      |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_inputs``    | input registers, ring configuration and flush held until applied        |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_pick``      | stage 0 pick, stage registers and the stage 3 decode                    |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_ring``      | ring table, read in stage 0 and written in stage 3, flush rewrite       |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_decide``    | stage 2 fetch size, release and drop decisions                          |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_slots``     | slot table, per-QP views and slot allocation                            |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_fetch``     | fetch IDs, AXI read requests and read data                              |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_wait``      | QPs waiting for free slots or for the per-QP cap                        |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_stream``    | WQE buffer, head lookup and beat stream to the segmenter                |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_drain``     | flush records                                                           |
++--------------------------------+-------------------------------------------------------------------------+
+
+Stage 0 picks round robin among fetch completions, releases, ring configurations, doorbells, fetch requests
+and flushes, and issues the ring read. An operation waits while an earlier one of its QP is in stage 1 or 2,
+so that it sees that operation's commit, and a ring operation also waits out a ring write in stage 3.
+Stage 1 reads the QP's slot view, stage 2 decides and stage 3 commits to the ring table, the slot table, the
+fetch IDs and the wait lists.
+
 2.2 Scheduling
 --------------
 

@@ -11,12 +11,16 @@ rtl/lyr_regs_qpcmd.sv
 rtl/lyr_regs.sv
 rtl/lyr_sched_pick.sv
 rtl/lyr_sched.sv
+rtl/lyr_wqe_prefetch_pkg.sv
 rtl/lyr_wqe_prefetch_slots.sv
 rtl/lyr_wqe_prefetch_wait.sv
 rtl/lyr_wqe_prefetch_stream.sv
 rtl/lyr_wqe_prefetch_decide.sv
 rtl/lyr_wqe_prefetch_drain.sv
 rtl/lyr_wqe_prefetch_fetch.sv
+rtl/lyr_wqe_prefetch_inputs.sv
+rtl/lyr_wqe_prefetch_pick.sv
+rtl/lyr_wqe_prefetch_ring.sv
 rtl/lyr_wqe_prefetch.sv
 rtl/lyr_qpc_store.sv
 rtl/lyr_seg_pkg.sv

@@ -4,6 +4,7 @@
 
 module lyr_wqe_prefetch
   import lyr_pkg::*;
+  import lyr_wqe_prefetch_pkg::*;
 #(
     parameter lyr_cfg_t CFG         = LYR_CFG,
     parameter type      doorbell_t  = lyr_pkg::doorbell_t,
@@ -77,10 +78,6 @@ module lyr_wqe_prefetch
   localparam int READY = 8;
   localparam int READY_W = $clog2(READY + 1);
   localparam int WQE_MAX = 4;
-  localparam int FID_W = 2;
-  localparam int RING_W = 128;
-  localparam int BASE_W = 56;
-  localparam int SOURCES = 6;
 
   // slots are placed by ring index modulo the cap
   if (POS != (1 << POS_W)) begin : g_cap_check
@@ -88,198 +85,102 @@ module lyr_wqe_prefetch
   end
 
   // ===========================================================================
-  // Types
-  // ===========================================================================
-
-  // values double as arbiter source numbers
-  typedef enum logic [2:0] {
-    OP_DONE  = 3'd0,
-    OP_REL   = 3'd1,
-    OP_CFG   = 3'd2,
-    OP_DB    = 3'd3,
-    OP_FETCH = 3'd4,
-    OP_FLUSH = 3'd5
-  } op_e;
-
-  typedef struct packed {
-    op_e               kind;
-    logic [QPN_W-1:0]  qpn;
-    logic [WIDX_W-1:0] idx;       // doorbell PI, ring start index or flush index
-    logic [BASE_W-1:0] base;
-    logic [3:0]        log_size;
-    logic [FID_W-1:0]  fid;
-    logic              drain;     // release after a flush record
-  } op_t;
-
-  typedef struct packed {
-    logic     drain;
-    release_t rel;
-  } rel_in_t;
-
-  // ===========================================================================
-  // Run enable
-  // ===========================================================================
-
-  logic run;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run <= 1'b0;
-    else run <= 1'b1;
-  end
-
-  // ===========================================================================
   // Input registers
   // ===========================================================================
 
-  logic       in_db_valid;
-  doorbell_t  in_db;
-  logic       in_db_ready;
-  logic       in_cfg_valid;
-  ring_cfg_t  in_cfg;
-  logic       in_cfg_taken;
-  logic       in_fetch_valid;
-  fetch_req_t in_fetch;
-  logic       in_fetch_ready;
-  logic       in_rel_valid;
-  rel_in_t    in_rel;
-  logic       in_rel_ready;
-  logic       in_head_valid;
-  head_req_t  in_head;
-  logic       in_head_ready;
+  logic             in_db_valid;
+  doorbell_t        in_db;
+  logic             in_db_ready;
+  logic             in_cfg_valid;
+  ring_cfg_t        in_cfg;
+  logic             in_cfg_taken;
+  logic             cfg_busy;
+  logic             cfg_done;
+  logic             in_flush_valid;
+  wqe_flush_t       in_flush;
+  logic             in_flush_taken;
+  logic             flush_busy;
+  logic             flush_done;
+  logic             in_fetch_valid;
+  fetch_req_t       in_fetch;
+  logic             in_fetch_ready;
+  logic             in_rel_valid;
+  release_t         in_rel;
+  logic             in_rel_drain;
+  logic             in_rel_ready;
+  logic             in_head_valid;
+  head_req_t        in_head;
+  logic             in_head_ready;
+  logic             in_r_valid;
+  axi_r_t           in_r;
 
   // releases after flush records
-  rel_in_t          rel_push;
-  logic             rel_skid_ready;
   logic             drain_rel_valid;
   logic [QPN_W-1:0] drain_rel_qpn;
+  logic             drain_rel_ready;
   logic             drain_void;
   logic             drain_active;
 
-  lyr_skid #(
-      .T(doorbell_t)
-  ) u_db_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (db_valid),
-      .in_data  (db),
-      .in_ready (db_ready),
-      .out_valid(in_db_valid),
-      .out_data (in_db),
-      .out_ready(in_db_ready)
+  lyr_wqe_prefetch_inputs #(
+      .doorbell_t (doorbell_t),
+      .ring_cfg_t (ring_cfg_t),
+      .fetch_req_t(fetch_req_t),
+      .head_req_t (head_req_t),
+      .release_t  (release_t),
+      .wqe_flush_t(wqe_flush_t)
+  ) u_inputs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .db_valid       (db_valid),
+      .db             (db),
+      .db_ready       (db_ready),
+      .in_db_valid    (in_db_valid),
+      .in_db          (in_db),
+      .in_db_ready    (in_db_ready),
+      .ring_cfg_valid (ring_cfg_valid),
+      .ring_cfg       (ring_cfg),
+      .ring_cfg_ready (ring_cfg_ready),
+      .in_cfg_valid   (in_cfg_valid),
+      .in_cfg         (in_cfg),
+      .cfg_busy       (cfg_busy),
+      .cfg_taken      (in_cfg_taken),
+      .cfg_done       (cfg_done),
+      .flush_valid    (flush_valid),
+      .flush          (flush),
+      .flush_ready    (flush_ready),
+      .in_flush_valid (in_flush_valid),
+      .in_flush       (in_flush),
+      .flush_busy     (flush_busy),
+      .flush_taken    (in_flush_taken),
+      .flush_done     (flush_done),
+      .fetch_req_valid(fetch_req_valid),
+      .fetch_req      (fetch_req),
+      .fetch_req_ready(fetch_req_ready),
+      .in_fetch_valid (in_fetch_valid),
+      .in_fetch       (in_fetch),
+      .in_fetch_ready (in_fetch_ready),
+      .release_valid  (release_valid),
+      .rel            (rel),
+      .release_ready  (release_ready),
+      .drain_rel_valid(drain_rel_valid),
+      .drain_rel_qpn  (drain_rel_qpn),
+      .drain_rel_ready(drain_rel_ready),
+      .in_rel_valid   (in_rel_valid),
+      .in_rel         (in_rel),
+      .in_rel_drain   (in_rel_drain),
+      .in_rel_ready   (in_rel_ready),
+      .head_req_valid (head_req_valid),
+      .head_req       (head_req),
+      .head_req_ready (head_req_ready),
+      .in_head_valid  (in_head_valid),
+      .in_head        (in_head),
+      .in_head_ready  (in_head_ready),
+      .r_valid        (r_valid),
+      .r              (r),
+      .r_ready        (r_ready),
+      .in_r_valid     (in_r_valid),
+      .in_r           (in_r)
   );
-
-  // A ring configuration is held here and acknowledged only once it is applied, so that the
-  // registers release their hold on the QP after its slots are dropped and has_work is cleared.
-  logic cfg_done;
-  logic cfg_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_cfg_valid   <= 1'b0;
-      cfg_busy       <= 1'b0;
-      ring_cfg_ready <= 1'b0;
-    end else begin
-      ring_cfg_ready <= cfg_done;
-      if (ring_cfg_ready) in_cfg_valid <= 1'b0;
-      else if (ring_cfg_valid && run) in_cfg_valid <= 1'b1;
-      if (ring_cfg_ready) cfg_busy <= 1'b0;
-      else if (in_cfg_taken) cfg_busy <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ring_cfg_valid && !in_cfg_valid && !ring_cfg_ready) in_cfg <= ring_cfg;
-  end
-
-  // a flush is held and acknowledged the same way, so the hold on the QP outlasts it
-  logic       in_flush_valid;
-  wqe_flush_t in_flush;
-  logic       in_flush_taken;
-  logic       flush_done;
-  logic       flush_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flush_valid <= 1'b0;
-      flush_busy     <= 1'b0;
-      flush_ready    <= 1'b0;
-    end else begin
-      flush_ready <= flush_done;
-      if (flush_ready) in_flush_valid <= 1'b0;
-      else if (flush_valid && run) in_flush_valid <= 1'b1;
-      if (flush_ready) flush_busy <= 1'b0;
-      else if (in_flush_taken) flush_busy <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_valid && !in_flush_valid && !flush_ready) in_flush <= flush;
-  end
-
-  lyr_skid #(
-      .T(fetch_req_t)
-  ) u_fetch_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fetch_req_valid),
-      .in_data  (fetch_req),
-      .in_ready (fetch_req_ready),
-      .out_valid(in_fetch_valid),
-      .out_data (in_fetch),
-      .out_ready(in_fetch_ready)
-  );
-
-  // Releases after a flush record share the segmenter's queue and go first. The segmenter never
-  // releases a QP in flush mode, so neither source can overtake the other on one QP.
-  always_comb begin
-    rel_push       = '0;
-    rel_push.drain = drain_rel_valid;
-    rel_push.rel   = rel;
-    if (drain_rel_valid) rel_push.rel.qpn = drain_rel_qpn;
-  end
-
-  assign release_ready = rel_skid_ready & ~drain_rel_valid;
-
-  lyr_skid #(
-      .T(rel_in_t)
-  ) u_rel_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (release_valid | drain_rel_valid),
-      .in_data  (rel_push),
-      .in_ready (rel_skid_ready),
-      .out_valid(in_rel_valid),
-      .out_data (in_rel),
-      .out_ready(in_rel_ready)
-  );
-
-  lyr_skid #(
-      .T(head_req_t)
-  ) u_head_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_req_valid),
-      .in_data  (head_req),
-      .in_ready (head_req_ready),
-      .out_valid(in_head_valid),
-      .out_data (in_head),
-      .out_ready(in_head_ready)
-  );
-
-  // read data is always taken, so a plain register stage is enough
-  logic   in_r_valid;
-  axi_r_t in_r;
-
-  assign r_ready = run;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_r_valid <= 1'b0;
-    else in_r_valid <= r_valid & r_ready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_valid && r_ready) in_r <= r;
-  end
 
   // ===========================================================================
   // Fetches in flight
@@ -307,15 +208,16 @@ module lyr_wqe_prefetch
   logic               fetch_active;
 
   // ===========================================================================
-  // Stage 0: pick one operation
+  // Operation pick and stages
   // ===========================================================================
 
   logic               s1_valid;
-  op_t                s1_op;
+  op_e                s1_kind;
+  logic [QPN_W-1:0]   s1_qpn;
   logic               s2_valid;
   op_t                s2_op;
+  logic               s2_rel;
   logic               s3_valid;
-  op_e                s3_kind;
   logic [QPN_W-1:0]   s3_qpn;
   logic [FID_W-1:0]   s3_fid;
   logic               s3_ram_write;
@@ -338,223 +240,105 @@ module lyr_wqe_prefetch
   logic [POS_W-1:0]   s3_head_pos;
   logic               s3_has_work;
   logic               s3_announce;
+  logic               s3_drain;
+  logic               is_fetch;
+  logic               is_db;
+  logic               is_cfg;
+  logic               is_rel;
+  logic               is_seg_rel;
+  logic               is_drain_rel;
+  logic               is_done;
+  logic [QPN_W-1:0]   s0_qpn;
 
-  logic [SOURCES-1:0] src_valid;
-  logic [SOURCES-1:0] src_ram;
-  logic [QPN_W-1:0]   src_qpn   [SOURCES];
-  logic [SOURCES-1:0] src_elig;
-  logic [SOURCES-1:0] grant;
-  logic [2:0]         rr_ptr;
-  logic [2:0]         pick;
-  logic               pick_any;
-  op_t                s0_op;
+  lyr_wqe_prefetch_pick #(
+      .doorbell_t (doorbell_t),
+      .ring_cfg_t (ring_cfg_t),
+      .fetch_req_t(fetch_req_t),
+      .release_t  (release_t),
+      .wqe_flush_t(wqe_flush_t)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done_valid (done_valid),
+      .done_fid   (done_fid),
+      .done_qpn   (done_qpn),
+      .done_ready (done_ready),
+      .rel_valid  (in_rel_valid),
+      .rel        (in_rel),
+      .rel_drain  (in_rel_drain),
+      .rel_ready  (in_rel_ready),
+      .cfg_valid  (in_cfg_valid),
+      .cfg        (in_cfg),
+      .cfg_busy   (cfg_busy),
+      .cfg_taken  (in_cfg_taken),
+      .db_valid   (in_db_valid),
+      .db         (in_db),
+      .db_ready   (in_db_ready),
+      .fetch_valid(in_fetch_valid),
+      .fetch      (in_fetch),
+      .id_any     (id_any),
+      .id_pick    (id_pick),
+      .fetch_ready(in_fetch_ready),
+      .flush_valid(in_flush_valid),
+      .flush      (in_flush),
+      .flush_busy (flush_busy),
+      .flush_taken(in_flush_taken),
+      .drain_void (drain_void),
+      .ram_write  (s3_ram_write),
+      .s0_qpn     (s0_qpn),
+      .s1_valid   (s1_valid),
+      .s1_kind    (s1_kind),
+      .s1_qpn     (s1_qpn),
+      .s2_valid   (s2_valid),
+      .s2_op      (s2_op),
+      .s2_rel     (s2_rel),
+      .s3_valid    (s3_valid),
+      .s3_qpn      (s3_qpn),
+      .s3_fid      (s3_fid),
+      .is_fetch    (is_fetch),
+      .is_db       (is_db),
+      .is_cfg      (is_cfg),
+      .is_rel      (is_rel),
+      .is_seg_rel  (is_seg_rel),
+      .is_drain_rel(is_drain_rel),
+      .is_done     (is_done)
+  );
 
-  assign src_valid[OP_DONE]  = done_valid;
-  assign src_valid[OP_REL]   = in_rel_valid;
-  assign src_valid[OP_CFG]   = in_cfg_valid & ~cfg_busy;
-  assign src_valid[OP_DB]    = in_db_valid;
-  assign src_valid[OP_FETCH] = in_fetch_valid & id_any;
-  assign src_valid[OP_FLUSH] = in_flush_valid & ~flush_busy;
+  // ===========================================================================
+  // Ring table
+  // ===========================================================================
 
-  assign src_ram = SOURCES'(1 << OP_CFG) | SOURCES'(1 << OP_DB) | SOURCES'(1 << OP_FETCH)
-      | SOURCES'(1 << OP_FLUSH);
-
-  assign src_qpn[OP_DONE]  = done_qpn;
-  assign src_qpn[OP_REL]   = in_rel.rel.qpn;
-  assign src_qpn[OP_CFG]   = in_cfg.qpn;
-  assign src_qpn[OP_DB]    = in_db.qpn;
-  assign src_qpn[OP_FETCH] = in_fetch.qpn;
-  assign src_qpn[OP_FLUSH] = in_flush.qpn;
-
-  // An operation waits while an earlier one of its QP is in stage 1 or 2, so its view and its ring
-  // entry already hold that operation's commit. Ring reads are issued here and writes in stage 3, so a
-  // ring operation also waits out a stage-3 write.
-  // The compare takes its own copies of the stage 1 and 2 QP numbers, loaded every cycle and
-  // valid with their stage. The stage registers also drive the slot and wait queries, and their
-  // load would otherwise sit in front of the pick.
-  logic [QPN_W-1:0] s1_qpn;
-  logic [QPN_W-1:0] s2_qpn;
-
-  always_ff @(posedge clk) begin
-    s1_qpn <= s0_op.qpn;
-    s2_qpn <= s1_qpn;
-  end
-
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      src_elig[s] = src_valid[s] & ~(s1_valid & (s1_qpn == src_qpn[s]))
-          & ~(s2_valid & (s2_qpn == src_qpn[s])) & ~(src_ram[s] & s3_ram_write);
-    end
-  end
-
-  // round robin from the pointer
-  always_comb begin
-    pick_any = 1'b0;
-    pick     = '0;
-    for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (src_elig[s]) begin
-        pick_any = 1'b1;
-        pick     = 3'(s);
-      end
-    end
-    for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (src_elig[s] && 3'(s) >= rr_ptr) pick = 3'(s);
-    end
-    grant = pick_any ? SOURCES'(1 << pick) : '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rr_ptr <= '0;
-    else if (pick_any) rr_ptr <= (pick == 3'(SOURCES - 1)) ? '0 : pick + 1'b1;
-  end
-
-  assign done_ready     = grant[OP_DONE];
-  assign in_rel_ready   = grant[OP_REL];
-  assign in_cfg_taken   = grant[OP_CFG];
-  assign in_db_ready    = grant[OP_DB];
-  assign in_fetch_ready = grant[OP_FETCH];
-  assign in_flush_taken = grant[OP_FLUSH];
-
-  always_comb begin
-    s0_op      = '0;
-    s0_op.kind = op_e'(pick);
-    for (int k = 0; k < SOURCES; k++) begin
-      if (grant[k]) s0_op.qpn = src_qpn[k];
-    end
-    unique case (pick)
-      OP_CFG:   s0_op.idx = in_cfg.start_idx;
-      OP_FLUSH: s0_op.idx = in_flush.idx;
-      default:  s0_op.idx = in_db.pi;
-    endcase
-    s0_op.base     = in_cfg.base;
-    s0_op.log_size = in_cfg.log_size;
-    s0_op.fid      = (pick == OP_DONE) ? done_fid : id_pick;
-    s0_op.drain    = (pick == OP_REL) & in_rel.drain;
-  end
-
-  // A flush runs as a ring configuration that keeps the QP's base, size and
-  // producer index, so the drop of slots and in-flight fetches is shared.
-  typedef struct packed {
-    logic [RING_W-BASE_W-6-2*WIDX_W-1:0] rsvd;
-    logic                                stop;   // reset, fetches nothing
-    logic                                drain;  // flush mode
-    logic [WIDX_W-1:0]                   fi;
-    logic [WIDX_W-1:0]                   pi;
-    logic [3:0]                          log_size;
-    logic [BASE_W-1:0]                   base;
-  } ring_entry_t;
-
-  ring_entry_t       s2_entry;
-  logic              s2_flush;
+  logic [RING_W-1:0] s2_ring;
   logic              s2_drop;
   logic [BASE_W-1:0] s2_base;
   logic [3:0]        s2_log_size;
   logic              s3_flush;
   flush_mode_e       s3_flush_mode;
   logic              s3_refetch;
-  logic              s2_rel;
-  logic              s2_skip;
-  logic              s3_skip;
-  logic              s3_op_drain;
-  logic              s3_drain;
-  logic [WIDX_W-1:0] s3_keep_pi;
-  ring_entry_t       flush_ring;
 
-  // ===========================================================================
-  // Ring table
-  // ===========================================================================
-
-  logic              ram_ce;
-  logic              ram_we;
-  logic [QPN_W-1:0]  ram_addr;
-  logic [RING_W-1:0] ram_wdata;
-  logic [RING_W-1:0] ram_rdata;
-
-  assign ram_ce    = s3_ram_write | grant[OP_DB] | grant[OP_FETCH] | grant[OP_FLUSH];
-  assign ram_we    = s3_ram_write;
-  assign ram_addr  = s3_ram_write ? s3_qpn : s0_op.qpn;
-  assign ram_wdata = s3_flush ? flush_ring : s3_ring;
-
-  lyr_ram_1p #(
-      .DEPTH(CFG.num_qp),
-      .WIDTH(RING_W)
-  ) u_ring_ram (
-      .clk  (clk),
-      .ce   (ram_ce),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+  lyr_wqe_prefetch_ring #(
+      .CFG(CFG)
+  ) u_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_en      (in_db_ready | in_fetch_ready | in_flush_taken),
+      .read_qpn     (s0_qpn),
+      .s1_valid     (s1_valid),
+      .s1_kind      (s1_kind),
+      .s2_valid     (s2_valid),
+      .s2_op        (s2_op),
+      .flush_mode   (in_flush.mode),
+      .s2_ring      (s2_ring),
+      .s2_drop      (s2_drop),
+      .s2_base      (s2_base),
+      .s2_log_size  (s2_log_size),
+      .write_en     (s3_ram_write),
+      .write_qpn    (s3_qpn),
+      .write_ring   (s3_ring),
+      .s3_flush     (s3_flush),
+      .s3_flush_mode(s3_flush_mode),
+      .s3_refetch   (s3_refetch)
   );
-
-  // ===========================================================================
-  // Stage 1: read data and QP view
-  // ===========================================================================
-
-  logic [RING_W-1:0] s2_ring;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-    end else begin
-      s1_valid <= pick_any;
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_any) s1_op <= s0_op;
-    if (s1_valid) s2_op <= s1_op;
-    if (s1_valid && (s1_op.kind == OP_DB || s1_op.kind == OP_FETCH || s1_op.kind == OP_FLUSH)) begin
-      s2_ring <= ram_rdata;
-    end
-  end
-
-  // ===========================================================================
-  // Flush
-  // ===========================================================================
-
-  assign s2_entry    = s2_ring;
-  assign s2_flush    = s2_op.kind == OP_FLUSH;
-  assign s2_drop     = s2_op.kind == OP_CFG || s2_flush;
-  assign s2_base     = s2_flush ? s2_entry.base : s2_op.base;
-  assign s2_log_size = s2_flush ? s2_entry.log_size : s2_op.log_size;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s3_flush <= 1'b0;
-    else s3_flush <= s2_valid && s2_flush;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_refetch <= s2_entry.pi != s2_op.idx;
-      s3_keep_pi <= s2_entry.pi;
-    end
-  end
-
-  // The flush request is held until its ready, so its mode is still valid here. Stage 3 flags
-  // added for recovery load every cycle to keep load off s2_valid, which feeds the pick.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s3_flush_mode <= FLUSH_REWIND;
-    else s3_flush_mode <= in_flush.mode;
-  end
-
-  // A reset leaves the producer index at the fetch index, so a fetch request still queued in the
-  // scheduler finds nothing to fetch.
-  always_comb begin
-    flush_ring       = s3_ring;
-    flush_ring.drain = s3_flush_mode == FLUSH_ERROR;
-    flush_ring.stop  = s3_flush_mode == FLUSH_RESET;
-    if (s3_flush_mode != FLUSH_RESET) flush_ring.pi = s3_keep_pi;
-  end
-
-  // a release whose record was voided by a later drop frees nothing
-  assign s2_skip = s2_op.drain & drain_void;
-  assign s2_rel  = (s2_op.kind == OP_REL) & ~s2_skip;
-
-  logic unused_flush;
-  assign unused_flush = ^{s2_entry.rsvd, s2_entry.stop, s2_entry.drain};
 
   logic                   view_head_found;
   logic [SL_W-1:0]        view_head_slot;
@@ -621,54 +405,17 @@ module lyr_wqe_prefetch
       .s3_drain           (s3_drain)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s3_valid <= 1'b0;
-    else s3_valid <= s2_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_kind <= s2_op.kind;
-      s3_qpn  <= s2_op.qpn;
-      s3_fid  <= s2_op.fid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_op_drain <= 1'b0;
-      s3_skip     <= 1'b0;
-    end else begin
-      s3_op_drain <= s2_op.drain;
-      s3_skip     <= s2_skip;
-    end
-  end
-
   // ===========================================================================
   // Stage 3: commit
   // ===========================================================================
 
-  logic is_fetch;
-  logic is_db;
-  logic is_cfg;
-  logic is_rel;
-  logic is_seg_rel;
-  logic is_drain_rel;
-  logic is_done;
   logic is_drop;
   logic query_cap;
   logic query_free;
 
-  assign is_fetch     = s3_valid & (s3_kind == OP_FETCH);
-  assign is_db        = s3_valid & (s3_kind == OP_DB);
-  assign is_cfg       = s3_valid & (s3_kind == OP_CFG);
-  assign cfg_done     = is_cfg;
-  assign is_rel       = s3_valid & (s3_kind == OP_REL) & ~s3_skip;
-  assign is_seg_rel   = is_rel & ~s3_op_drain;
-  assign is_drain_rel = s3_valid & (s3_kind == OP_REL) & s3_op_drain;
-  assign is_done      = s3_valid & (s3_kind == OP_DONE);
-  assign is_drop      = is_cfg | s3_flush;
-  assign flush_done   = s3_flush;
+  assign is_drop    = is_cfg | s3_flush;
+  assign cfg_done   = is_cfg;
+  assign flush_done = s3_flush;
 
   assign ar_push   = is_fetch & (s3_n != '0);
   assign fetch_end = (is_fetch & (s3_n == '0)) | is_done;
@@ -728,7 +475,7 @@ module lyr_wqe_prefetch
       .active      (fetch_active),
       .id_any      (id_any),
       .id_pick     (id_pick),
-      .issue_en    (grant[OP_FETCH]),
+      .issue_en    (in_fetch_ready),
       .issue_qpn   (in_fetch.qpn),
       .commit_fid  (s3_fid),
       .req_en      (ar_push),
@@ -783,7 +530,7 @@ module lyr_wqe_prefetch
       .rst_n              (rst_n),
       .active             (slots_active),
       .query_valid        (s1_valid),
-      .query_qpn          (s1_op.qpn),
+      .query_qpn          (s1_qpn),
       .view_head_found    (view_head_found),
       .view_head_slot     (view_head_slot),
       .view_head_pos      (view_head_pos),
@@ -871,23 +618,7 @@ module lyr_wqe_prefetch
   // WQE buffer and head stream
   // ===========================================================================
 
-  logic              buf_re;
-  logic [SL_W:0]     buf_raddr;
-  logic [DATA_W-1:0] buf_rdata;
-  logic              stream_active;
-
-  lyr_ram_1r1w #(
-      .DEPTH(2 * SLOTS),
-      .WIDTH(DATA_W)
-  ) u_wqe_ram (
-      .clk  (clk),
-      .re   (buf_re),
-      .raddr(buf_raddr),
-      .rdata(buf_rdata),
-      .we   (buf_we),
-      .waddr(buf_waddr),
-      .wdata(in_r.data)
-  );
+  logic stream_active;
 
   lyr_wqe_prefetch_stream #(
       .CFG       (CFG),
@@ -909,9 +640,9 @@ module lyr_wqe_prefetch
       .slot_idx      (slot_idx),
       .slot_cnt      (slot_cnt),
       .slot_valid    (slot_valid),
-      .buf_re        (buf_re),
-      .buf_raddr     (buf_raddr),
-      .buf_rdata     (buf_rdata)
+      .buf_we        (buf_we),
+      .buf_waddr     (buf_waddr),
+      .buf_wdata     (in_r.data)
   );
 
   // ===========================================================================
@@ -937,7 +668,7 @@ module lyr_wqe_prefetch
       .drop_qpn       (s3_qpn),
       .rel_valid      (drain_rel_valid),
       .rel_qpn        (drain_rel_qpn),
-      .rel_ready      (rel_skid_ready),
+      .rel_ready      (drain_rel_ready),
       .rel_done       (is_drain_rel),
       .rel_void       (drain_void),
       .flush_rec_valid(flush_rec_valid),
@@ -962,34 +693,7 @@ module lyr_wqe_prefetch
   // Assertions
   // ===========================================================================
 
-
 `ifndef SYNTHESIS
-  a_stage_qpn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!s1_valid || s1_qpn == s1_op.qpn) && (!s2_valid || s2_qpn == s2_op.qpn))
-  else $error("lyr_wqe_prefetch: stage QP copies differ from the stages");
-  a_cfg_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_cfg_valid |-> ring_cfg_valid)
-  else $error("lyr_wqe_prefetch: ring_cfg withdrawn before it was taken");
-  a_flush_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flush_valid |-> flush_valid)
-  else $error("lyr_wqe_prefetch: flush withdrawn before it was taken");
-  logic [WIDX_W-1:0] flush_back;
-  logic [WIDX_W-1:0] flush_ahead;
-  assign flush_back  = s2_entry.pi - s2_op.idx;
-  assign flush_ahead = s2_entry.pi - s2_entry.fi;
-
-  a_flush_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && s2_flush && in_flush.mode != FLUSH_RESET |-> flush_back >= flush_ahead
-      && 17'(flush_back) <= (17'(1) << s2_entry.log_size))
-  else
-    $error(
-        "lyr_wqe_prefetch: flush index %h not between the ring start and the fetch index %h (PI %h)",
-        s2_op.idx,
-        s2_entry.fi,
-        s2_entry.pi
-    );
   a_drain_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_rel && s2_op.drain |-> view_head_found && view_head_announced)
@@ -998,11 +702,6 @@ module lyr_wqe_prefetch
   assert property (@(posedge clk) disable iff (!rst_n)
       is_done && !done_stale && done_drain |=> !work_upd_valid)
   else $error("lyr_wqe_prefetch: QP in flush mode reported with work");
-  a_no_accept_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !run |-> !db_ready && !ring_cfg_ready && !flush_ready && !fetch_req_ready && !release_ready
-          && !r_ready)
-  else $error("lyr_wqe_prefetch: transfer accepted in reset");
 `endif
 
 endmodule

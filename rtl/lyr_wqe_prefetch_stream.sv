@@ -1,5 +1,5 @@
 // =============================================================================
-// lyr_wqe_prefetch_stream.sv : head WQE lookup and beat stream
+// lyr_wqe_prefetch_stream.sv : WQE buffer, head lookup and beat stream
 // =============================================================================
 
 module lyr_wqe_prefetch_stream
@@ -34,10 +34,10 @@ module lyr_wqe_prefetch_stream
     input logic [       2:0] slot_cnt  [SLOTS],
     input logic [ SLOTS-1:0] slot_valid,
 
-    // WQE buffer read port, two beats per slot
-    output logic              buf_re,
-    output logic [ BUF_W-1:0] buf_raddr,
-    input  logic [DATA_W-1:0] buf_rdata
+    // WQE buffer write port, two beats per slot
+    input logic              buf_we,
+    input logic [ BUF_W-1:0] buf_waddr,
+    input logic [DATA_W-1:0] buf_wdata
 );
 
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -177,8 +177,29 @@ module lyr_wqe_prefetch_stream
     end
   end
 
+  // ===========================================================================
+  // WQE buffer
+  // ===========================================================================
+
+  logic              buf_re;
+  logic [ BUF_W-1:0] buf_raddr;
+  logic [DATA_W-1:0] buf_rdata;
+
   assign buf_re    = issue;
   assign buf_raddr = look_load ? {look_slot, 1'b0} : {stream_slot, stream_beat[0]};
+
+  lyr_ram_1r1w #(
+      .DEPTH(2 * SLOTS),
+      .WIDTH(DATA_W)
+  ) u_wqe_ram (
+      .clk  (clk),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata)
+  );
 
   // ===========================================================================
   // Output queue

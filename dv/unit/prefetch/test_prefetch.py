@@ -16,12 +16,16 @@ SOURCES = [
     "rtl/lyr_skid.sv",
     "rtl/lyr_ram_1p.sv",
     "rtl/lyr_ram_1r1w.sv",
+    "rtl/lyr_wqe_prefetch_pkg.sv",
     "rtl/lyr_wqe_prefetch_slots.sv",
     "rtl/lyr_wqe_prefetch_wait.sv",
     "rtl/lyr_wqe_prefetch_stream.sv",
     "rtl/lyr_wqe_prefetch_decide.sv",
     "rtl/lyr_wqe_prefetch_drain.sv",
     "rtl/lyr_wqe_prefetch_fetch.sv",
+    "rtl/lyr_wqe_prefetch_inputs.sv",
+    "rtl/lyr_wqe_prefetch_pick.sv",
+    "rtl/lyr_wqe_prefetch_ring.sv",
     "rtl/lyr_wqe_prefetch.sv",
 ]
 
@@ -407,7 +411,7 @@ class Harness:
         for name, signal in self.probes.items():
             if signal.value:
                 self.events[name] = self.events.get(name, 0) + 1
-        if dut.is_drain_rel.value and dut.s3_skip.value:
+        if dut.is_drain_rel.value and dut.u_pick.s3_skip.value:
             self.events["voided releases"] = self.events.get("voided releases", 0) + 1
 
     # ---- scheduler and segmenter models ------------------------------------
