@@ -169,6 +169,14 @@ above what the walk can produce.
 4. Acknowledgement and completion
 =================================
 
+Records enter through ``lyr_rec_demux``, which holds up to two of them in a skid buffer and then sends ACK
+and READ_RSP records to the retransmit unit, build commands to the segmenter's response queue, and drops the
+rest. The port's ``tready`` comes from registers alone, so every path from the record inputs ends at a
+register. The room flag for build commands is computed a cycle ahead, with both outcomes prepared from
+internal state so that the record type selects between them at the end of the input path. Because a refused
+record must be offered again unchanged, its type is registered too, and a refused record that is not a build
+command is taken in the next cycle even while the flag is clear.
+
 The retransmit unit keeps one tracking entry per message in a pool of 5,120 entries linked per QP, with the
 links in a RAM of their own so that an append costs one entry write, one free-list read and one link write.
 There are 4,096 credits and at most one partly acknowledged message per QP, so 5,120 entries are always

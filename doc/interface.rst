@@ -554,14 +554,31 @@ CNT_REC_DROP.
 +------+-----------+----------------------------------------------------------------------------------+
 
 ACK and READ_RSP records go to a queue of the retransmit unit, and build commands to a 64-entry response
-queue. An ACK or READ_RSP record waits (``tready`` low) while the retransmit unit's queue is full, and is
-accepted while the response queue is full. A build command is accepted only while the response queue has a
-free entry for it after the build commands already accepted and not yet queued, so ``tready`` may stay low
-for one cycle after an entry frees. ``tready`` depends on the record type in ``tdata`` in the same cycle. The record source must keep at most 64
-build commands outstanding, counted from acceptance until their first packet has been issued. RSP_FREE
-reads the free entries of the response queue, so a source that sends a build command only while RSP_FREE,
-less the commands it sent since reading it, is above zero keeps the rule. With that rule, build commands
-never stall ACK records.
+queue. The port holds up to two accepted records ahead of the split, and one record is accepted per cycle
+while neither queue is full. ``tready`` is driven from registers, so it never depends on ``tdata`` or
+``tvalid`` in the same cycle. It is low in a cycle only in the following cases:
+
+- The port holds two records at the start of the cycle. It fills only while its oldest record is an ACK or
+  READ_RSP record waiting for the retransmit unit's queue, which is full.
+- The room flag is clear, and the record offered is a build command or was not already offered in the
+  previous cycle.
+
+The room flag is set in a cycle when the response queue's free entries at its start, not counting an entry
+freed in the previous cycle, exceed the build commands accepted and not yet queued. A build command is
+therefore accepted only while the response queue has a free entry for it after the build commands already
+accepted and not yet queued, and ``tready`` may stay low for one cycle after an entry frees. While the flag
+is clear, any other record is refused in the first cycle it is offered and accepted in the next, unless the
+port holds two records, so such records are accepted at most every second cycle. The port relies on
+``tdata`` staying stable while ``tvalid`` is high and ``tready`` is low, as AXI4-Stream requires.
+
+RSP_FREE reads 64 less the commands in the response queue. A build command is written to the queue at the
+earliest in the cycle after its acceptance, and later while an ACK record ahead of it waits at the port.
+RSP_FREE counts it from the next cycle until the segmenter starts on it, so it does not count the at most
+two build commands held at the port.
+The record source must keep at most 64 build commands outstanding, counted from acceptance until their
+first packet has been issued. With that rule, build commands never hold ACK records back. A source that
+sends a build command only while RSP_FREE, less two and less the commands it sent since reading it, is above
+zero never has a build command refused for want of room.
 
 8. Packets
 ==========

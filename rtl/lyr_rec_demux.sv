@@ -79,30 +79,59 @@ module lyr_rec_demux
   logic              in_allowed;
   logic              skid_ready;
   logic              in_fire;
+  logic              in_build;
   logic              build_fire;
   logic [HELD_W-1:0] held_builds;
-  logic [HELD_W-1:0] held_builds_next;
+  logic [HELD_W-1:0] held_kept;
+  logic [HELD_W-1:0] held_taken;
   logic              room;
-  logic              room_next;
+  logic              room_kept;
+  logic              room_taken;
 
   assign in_is_build = (fields_in.rtype == REC_BUILD_ACK) || (fields_in.rtype == REC_BUILD_RD);
-  assign in_allowed = room || !in_is_build;
-  assign rec_tready = skid_ready && in_allowed;
-  assign in_fire = rec_tvalid && rec_tready;
-  assign build_fire = build_valid && build_ready;
+  assign in_fire     = rec_tvalid && rec_tready;
+  assign in_build    = in_fire && in_is_build;
+  assign build_fire  = build_valid && build_ready;
 
-  assign held_builds_next = held_builds + HELD_W'(in_fire && in_is_build) - HELD_W'(build_fire);
-  assign room_next = {1'b0, rsp_free} > ({1'b0, 7'(build_fire)} + 8'(held_builds_next));
+  // Both outcomes are prepared from internal state, so the record type selects
+  // between them at the end of the input path.
+  assign held_kept   = held_builds - HELD_W'(build_fire);
+  assign held_taken  = held_kept + 1'b1;
+  assign room_kept   = {1'b0, rsp_free} > ({1'b0, 7'(build_fire)} + 8'(held_kept));
+  assign room_taken  = {1'b0, rsp_free} > ({1'b0, 7'(build_fire)} + 8'(held_taken));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_builds <= '0;
       room        <= 1'b0;
     end else begin
-      held_builds <= held_builds_next;
-      room        <= room_next;
+      held_builds <= in_build ? held_taken : held_kept;
+      room        <= in_build ? room_taken : room_kept;
     end
   end
+
+  // ===========================================================================
+  // Ready
+  // ===========================================================================
+
+  // Ready is driven from registers alone. A record that is refused is offered
+  // again in the next cycle with the same tdata, so its type is registered here
+  // and lets a refused record that is not a build command pass without room.
+  logic offer_refused;
+  logic offer_build;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_refused <= 1'b0;
+      offer_build   <= 1'b0;
+    end else begin
+      offer_refused <= rec_tvalid && !rec_tready;
+      offer_build   <= in_is_build;
+    end
+  end
+
+  assign in_allowed = room || (offer_refused && !offer_build);
+  assign rec_tready = skid_ready && in_allowed;
 
   lyr_skid #(
       .T(rec_fields_t)
@@ -197,6 +226,14 @@ module lyr_rec_demux
   a_build_stable :
   assert property (build_valid && !build_ready |=> $stable(build))
   else $error("lyr_rec_demux: build command changed while waiting");
+
+  // input handshake, which the registered type relies on
+  a_offer_held :
+  assert property (rec_tvalid && !rec_tready |=> rec_tvalid && $stable(rec_tdata))
+  else $error("lyr_rec_demux: record withdrawn or changed while refused");
+  a_build_needs_room :
+  assert property (in_build |-> room)
+  else $error("lyr_rec_demux: build command taken without room");
 `endif
 
 endmodule

@@ -7,7 +7,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 TOPLEVEL = "lyr_rec_demux"
 SOURCES = [
@@ -299,6 +299,70 @@ async def test_random_traffic(dut):
         await env.until(env.drained, 5000, "traffic to drain")
     dut._log.info("%d ACK records, %d build commands, %d dropped", env.acks_out, env.builds_out, env.drops)
     assert env.acks_out > 1000 and env.builds_out > 1000 and env.drops > 100
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_ready_from_registers(dut):
+    """tready does not follow tdata or tvalid within a cycle, with and without room for a build."""
+    env = await make_env(dut, 5)
+    env.ack_ready = lambda cycle: env.rng.random() < 0.7
+    probes = [pack(RECORD, random_record(env.rng, rtype)) for rtype in (REC_ACK, REC_BUILD_ACK, REC_BUILD_RD, 0x80)]
+    checked = 0
+    for phase in range(2):
+        # the second phase keeps the response queue nearly full, so room comes and goes
+        env.pop = (lambda cycle: True) if phase == 0 else (lambda cycle: env.rng.random() < 0.1)
+        for _ in range(600):
+            if len(env.source) < 4:
+                env.send(env.rng.choice(BUILD_TYPES + ACK_TYPES))
+            await RisingEdge(dut.clk)
+            await Timer(PERIOD_PS // 4, unit="ps")
+            valid = int(dut.rec_tvalid.value)
+            data = int(dut.rec_tdata.value)
+            seen = set()
+            for probe_valid in (0, 1):
+                for probe in probes:
+                    dut.rec_tvalid.value = probe_valid
+                    dut.rec_tdata.value = probe
+                    await Timer(1, unit="ps")
+                    seen.add(int(dut.rec_tready.value))
+            dut.rec_tvalid.value = valid
+            dut.rec_tdata.value = data
+            await Timer(1, unit="ps")
+            seen.add(int(dut.rec_tready.value))
+            assert len(seen) == 1, f"cycle {env.cycle}: tready follows the offered record"
+            checked += 1
+        env.pop = lambda cycle: True
+        await env.until(env.drained, 2000, "traffic to drain")
+    dut._log.info("tready checked against the offered record in %d cycles", checked)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_back_to_back(dut):
+    """With no queue full, one record is taken per cycle whatever the types, and with the
+    response queue full an ACK record is taken one cycle after it is first offered."""
+    env = await make_env(dut, 6)
+    env.pop = lambda cycle: True
+    await env.cycles(2)
+    start = len(env.accepted)
+    for _ in range(200):
+        env.send(env.rng.choice(BUILD_TYPES + ACK_TYPES + (0, 0x80)))
+    await env.until(env.drained, 400, "a mixed burst")
+    cycles = [cycle for cycle, _ in env.accepted[start:]]
+    assert cycles == list(range(cycles[0], cycles[0] + len(cycles))), "a gap in a burst with no queue full"
+
+    env.pop = lambda cycle: False
+    for _ in range(RSP_QUEUE):
+        env.send(REC_BUILD_RD)
+    await env.until(env.drained, 400, "a full response queue")
+    start = len(env.accepted)
+    for _ in range(20):
+        env.send(env.rng.choice(ACK_TYPES))
+    offered = env.cycle + 1
+    await env.until(env.drained, 100, "ACK records past a full queue")
+    cycles = [cycle for cycle, _ in env.accepted[start:]]
+    assert cycles == list(range(offered + 1, offered + 41, 2)), f"ACK records taken at {cycles}, offered from {offered}"
+    env.pop = lambda cycle: True
+    await env.until(lambda: env.response_queue == 0, 200, "an empty queue")
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
