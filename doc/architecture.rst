@@ -68,6 +68,39 @@ keeps the last fetcher able to finish its head. The per-QP lookup compares all 1
 using the ring index modulo 16 as each slot's position, since a QP's slots have consecutive ring indices.
 A QP configuration marks the QP's fetches in flight as stale, and their data is dropped when it returns.
 
+The prefetch unit runs its operations through a four-stage pipeline, one operation per cycle. Its modules
+are listed in the following table.
+
++--------------------------------+-------------------------------------------------------------------------+
+| Module                         | Task                                                                    |
++================================+=========================================================================+
+| ``lyr_wqe_prefetch``           | stage 3 commit, fetch-needed and has-work messages                      |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_inputs``    | input registers, ring configuration and flush held until applied        |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_pick``      | stage 0 pick, stage registers and the stage 3 decode                    |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_ring``      | ring table, read in stage 0 and written in stage 3, flush rewrite       |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_decide``    | stage 2 fetch size, release and drop decisions                          |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_slots``     | slot table, per-QP views and slot allocation                            |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_fetch``     | fetch IDs, AXI read requests and read data                              |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_wait``      | QPs waiting for free slots or for the per-QP cap                        |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_stream``    | WQE buffer, head lookup and beat stream to the segmenter                |
++--------------------------------+-------------------------------------------------------------------------+
+| ``lyr_wqe_prefetch_drain``     | flush records                                                           |
++--------------------------------+-------------------------------------------------------------------------+
+
+Stage 0 picks round robin among fetch completions, releases, ring configurations, doorbells, fetch requests
+and flushes, and issues the ring read. An operation waits while an earlier one of its QP is in stage 1 or 2,
+so that it sees that operation's commit, and a ring operation also waits out a ring write in stage 3.
+Stage 1 reads the QP's slot view, stage 2 decides and stage 3 commits to the ring table, the slot table, the
+fetch IDs and the wait lists.
+
 2.2 Scheduling
 --------------
 
@@ -135,6 +168,14 @@ above what the walk can produce.
 
 4. Acknowledgement and completion
 =================================
+
+Records enter through ``lyr_rec_demux``, which holds up to two of them in a skid buffer and then sends ACK
+and READ_RSP records to the retransmit unit, build commands to the segmenter's response queue, and drops the
+rest. The port's ``tready`` comes from registers alone, so every path from the record inputs ends at a
+register. The room flag for build commands is computed a cycle ahead, with both outcomes prepared from
+internal state so that the record type selects between them at the end of the input path. Because a refused
+record must be offered again unchanged, its type is registered too, and a refused record that is not a build
+command is taken in the next cycle even while the flag is clear.
 
 The retransmit unit keeps one tracking entry per message in a pool of 5,120 entries linked per QP, with the
 links in a RAM of their own so that an append costs one entry write, one free-list read and one link write.
