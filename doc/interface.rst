@@ -90,7 +90,7 @@ accepted. The MAC may hold ``tready`` low for any time.
 ----------------
 
 One record is one transfer of 256 bits. A record is accepted when both ``tvalid`` and ``tready`` are high.
-``tready`` is low while the queue that the record's type selects is full (section 7).
+``tready`` is driven from registers, and section 7 lists when it is low.
 
 3. Clock, reset and power
 =========================
