@@ -16,6 +16,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import ApbBus, ApbMaster
 
 from . import layouts as L
+from .cover import Sampler
 from .frames import FrameError, dissect, header_fields, parse_frame, write_pcap
 from .host import HostMemory, ReadTiming
 from .layouts import QpConfig, Record, Sge, Wqe
@@ -143,6 +144,7 @@ class Env:
         self._tasks = []
         self._watchdog = None
         self.clock = None
+        self.cover = Sampler(self)
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -158,6 +160,7 @@ class Env:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, dut.rst_n, reset_active_level=False)
         self.host = HostMemory(dut, dut.clk, dut.rst_n, self.checker, self.cycle, self.rng, self.timing)
         self.host.error_observers.append(self._on_read_error)
+        self.host.observers.append(self.cover.host_read)
         self.mac = Mac(dut, dut.clk, dut.rst_n, self.mac_mode, self.mac_pause, self.rng)
         self.monitor = FrameMonitor(dut, dut.clk, self.checker, self.cycle, self._on_frame)
         self.records = RecordPort(dut, dut.clk, self.cycle, self.rng, self.record_gap)
@@ -195,6 +198,7 @@ class Env:
 
     async def reset_block(self, cycles=RESET_CYCLES, configure=True):
         """Reset the block and the host memory model together and forget every QP."""
+        self.cover.reset(bool(self.outstanding()))
         self._stop_processes()
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
@@ -268,18 +272,24 @@ class Env:
 
     async def write(self, address, value, expect_error=False):
         data = (value & 0xFFFFFFFF).to_bytes(4, "little")
+        alone = self.apb.idle()
+        start = self.cycle()
         response = await self._apb(self.apb.write(address, data), f"write 0x{address:04x}")
         error = int(response.resp) != 0
+        self.cover.register(address, value, True, error, self.cycle() - start if alone else 0)
         if error != expect_error:
             self.checker.fault(f"APB write 0x{address:04x}: PSLVERR {int(error)}, expected {int(expect_error)}")
         return error
 
     async def read(self, address, expect_error=False):
+        start = self.cycle()
         response = await self._apb(self.apb.read(address, 4), f"read 0x{address:04x}")
         error = int(response.resp) != 0
         if error != expect_error:
             self.checker.fault(f"APB read 0x{address:04x}: PSLVERR {int(error)}, expected {int(expect_error)}")
-        return int.from_bytes(response.data, "little")
+        value = int.from_bytes(response.data, "little")
+        self.cover.register(address, value, False, error, self.cycle() - start)
+        return value
 
     async def _apb(self, access, label):
         try:
@@ -398,6 +408,7 @@ class Env:
     async def modify_qp(self, qpn, state):
         """MODIFY the QP to a new state. The model moves first, because records accepted while
         the command runs may be applied before or after it; tests keep the peer quiet meanwhile."""
+        self.cover.modify(qpn, state)
         self.model.modify(qpn, state, self.cycle())
         if state == L.QPS_RESET:
             self.peer.forget(qpn)
@@ -572,6 +583,7 @@ class Env:
         for slot in range(slots):
             address = state.ring_base + 64 * ((index + slot) % size)
             self.host.write(address, data[64 * slot:64 * (slot + 1)])
+        self.cover.posted(qpn, index)
         self.model.post(qpn, index, wqe, self.payload_of(wqe))
         state.slots_by_index[index] = slots
         state.pi = (index + slots) & 0xFFFF
@@ -603,6 +615,7 @@ class Env:
             self.checker.fault(f"frame {len(self.captured)} for unknown destination QP 0x{packet.dest_qpn:06x}")
             return
         packet.qpn = qpn
+        self.cover.frame(packet, start_cycle, end_cycle, len(frame))
         self.frame_log.append((start_cycle, end_cycle, qpn, packet.opcode, packet.psn, len(frame)))
         self._check_header(frame, qpn)
 
@@ -617,8 +630,11 @@ class Env:
                 )
             step = packet_count(packet.reth[2], state.config.mtu) if packet.opcode == 0x0C and packet.reth else 1
             state.wire_psn = psn_add(packet.psn, step)
-            for fault in self.model.check_request(qpn, packet, start_cycle):
+            snapshot = self.cover.request(qpn, packet)
+            faults = self.model.check_request(qpn, packet, start_cycle)
+            for fault in faults:
                 self.checker.fault(f"frame {len(self.captured)}: {fault}")
+            self.cover.request_checked(qpn, packet, snapshot, faults)
             self.peer.receive(qpn, packet)
         elif packet.opcode in RESPONSE_OPCODES:
             self.response_frames += 1
@@ -647,10 +663,12 @@ class Env:
     def _on_record_accepted(self, pending):
         self.note_progress()
         record = pending.record
+        snapshot = self.cover.record(pending)
         state = self.qps.get(record.qpn)
         if state is None or record.rtype not in (L.REC_ACK, L.REC_READ_RSP):
             return
         action = self.model.on_record(record, pending.accept_cycle)
+        self.cover.record_applied(record, action, snapshot)
         if action not in ("ack", "drop_window", "drop_state", "ignored", "copy", None):
             self.recovery_events += 1
         acked = psn_diff(self.model.qps[record.qpn].una, state.config.psn) - 1
@@ -672,6 +690,7 @@ class Env:
                 await self._drain_cq(cq)
 
     async def _drain_cq(self, cq):
+        ci_before = cq.ci
         taken = 0
         while taken < cq.size:
             address = cq.base + 32 * (cq.ci % cq.size)
@@ -683,6 +702,7 @@ class Env:
             if cq.ci % cq.size == 0:
                 cq.phase ^= 1
             taken += 1
+        self.cover.completions_taken(cq, ci_before, taken)
         if not cq.manual_ci and (cq.ci - cq.ci_written) & 0xFFFF >= max(1, cq.size // 4):
             cq.ci_written = cq.ci
             await self.write(L.cq_register(cq.cqn, L.CQ_CI), cq.ci)
@@ -707,6 +727,7 @@ class Env:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe} before its message was sent, or a second time")
             return
         wanted = self.model.settle(cqe.qpn, expected.popleft(), cqe)
+        self.cover.completion(cqe)
         self.model.completed(cqe.qpn, wanted.wqe_idx)
         if cqe != wanted:
             self.checker.fault(f"QP {cqe.qpn}: completion {cqe}, expected {wanted}")
@@ -830,6 +851,7 @@ class Env:
             self.host.wqe_reads,
         )
         self._stop_processes()
+        self.cover.save()
         if self.checker.faults:
             summary = self.checker.faults[0]
             raise AssertionError(f"{len(self.checker.faults)} faults, first: {summary}")
