@@ -217,7 +217,287 @@ checks failed on the same copy. The frame FIFO start rule of ``lyr_closer_fifo``
 6. Coverage
 ===========
 
+6.1 Line and branch coverage
+----------------------------
+
 ``make coverage`` runs every unit and top-level test with line and branch coverage, merges the results and
 compares the figures for the RTL files with the 90% goal, less the points listed with a reason in
 ``dv/coverage_exclusions.txt``. The RAM wrappers count, although their macro tiling is built only for
 synthesis, so their figures are low in the generic build.
+
+6.2 Cover points
+----------------
+
+The top-level testbench samples the cover points of this section at the ports and in the transaction model,
+never inside the RTL. Each simulator run writes the hits of its tests to ``cover.json`` beside its
+``results.xml`` (``cover_1.json`` beside ``results_1.xml`` after a restart). ``make coverage`` adds up the hits
+of the tests that passed, lists every point with its hits and the number of tests that hit it, and fails when a
+point was never hit. A point can be excluded only by a line ``cover:<point>`` with a reason in
+``dv/coverage_exclusions.txt``, so a point whose sampling never runs fails like any other. The sampling sites
+are listed in the following table.
+
++--------------+-------------------------------------------------------------------------------------------+
+| Site         | Sampled                                                                                   |
++==============+===========================================================================================+
+| frame        | by the frame monitor on ``m_axis_tx`` once the model has checked the frame                |
++--------------+-------------------------------------------------------------------------------------------+
+| record       | by the record port driver when a record is accepted, with the model's action on it        |
++--------------+-------------------------------------------------------------------------------------------+
+| completion   | by the CQ poller once the model has matched the completion                                |
++--------------+-------------------------------------------------------------------------------------------+
+| register     | by the APB master when the access completes                                               |
++--------------+-------------------------------------------------------------------------------------------+
+| host         | by host memory when it takes an AR request                                                |
++--------------+-------------------------------------------------------------------------------------------+
+| command      | by the environment's MODIFY and block reset steps, before the model moves                 |
++--------------+-------------------------------------------------------------------------------------------+
+
+The packet points are listed in the following table. Every frame is checked in full by the model, so a hit
+means that the packet left the block in the stated form.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``wire.send_first``,               | a Send packet of that form                                 | frame      |
+| ``wire.send_middle``,              |                                                            |            |
+| ``wire.send_last``,                |                                                            |            |
+| ``wire.send_only``                 |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.write_first``,              | a Write packet of that form, with a RETH on FIRST and ONLY | frame      |
+| ``wire.write_middle``,             |                                                            |            |
+| ``wire.write_last``,               |                                                            |            |
+| ``wire.write_only``                |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.read_request``              | a Read request, with a RETH                                | frame      |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.read_response_first``,      | a Read response packet of that form built from BUILD_RD,   | frame      |
+| ``wire.read_response_middle``,     | with an AETH on FIRST, LAST and ONLY                       |            |
+| ``wire.read_response_last``,       |                                                            |            |
+| ``wire.read_response_only``        |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.acknowledge``               | an ACK built from BUILD_ACK                                | frame      |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.mtu_256``,                  | a FIRST or MIDDLE Send or Write packet carries exactly the | frame      |
+| ``wire.mtu_512``,                  | MTU of the point's name                                    |            |
+| ``wire.mtu_1024``,                 |                                                            |            |
+| ``wire.mtu_2048``,                 |                                                            |            |
+| ``wire.mtu_4096``                  |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.psn_wrap``                  | a request packet has PSN 0 on a QP whose initial PSN is    | frame      |
+|                                    | not 0                                                      |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.zero_length_send``,         | a SEND_ONLY packet without payload, or a WRITE_ONLY packet | frame      |
+| ``wire.zero_length_write``         | with DMA length 0                                          |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.ackreq_inside``,            | AckReq is set on a FIRST or MIDDLE packet with             | frame      |
+| ``wire.ackreq_interval``           | ACKREQ_INTERVAL at 0, or at a LOG2 above 0                 |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.solicited``                 | SE is set on a Send LAST or ONLY packet                    | frame      |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wire.frame_backpressure``        | a frame takes more cycles from its first to its last beat  | frame      |
+|                                    | than it has beats, because ``tready`` was low              |            |
++------------------------------------+------------------------------------------------------------+------------+
+
+The WQE and ring points are listed in the following table.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``wqe.inline``                     | an inline WQE completes with SUCCESS                       | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.sge_crosses_4k``             | a WQE with an SGE across a 4 KB boundary completes with    | completion |
+|                                    | SUCCESS                                                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.sge_unaligned``              | a WQE with an SGE address that is not a multiple of 32     | completion |
+|                                    | completes with SUCCESS                                     |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.sge_empty``                  | a WQE with an SGE of length 0 completes with SUCCESS       | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.sge_list_short``             | a WQE whose SGE lengths add up to less than its message    | completion |
+|                                    | length completes with SUCCESS                              |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.four_slots``                 | a WQE of four slots completes with SUCCESS                 | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``wqe.ring_wrap``                  | a WQE whose slots wrap around the ring end completes with  | completion |
+|                                    | SUCCESS                                                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``ring.doorbell_race_wrap``        | a DOORBELL write moves the producer index into a later     | register   |
+|                                    | pass over the ring than the QP's previous doorbell while a |            |
+|                                    | WQE fetch from that ring is outstanding                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``doorbell.queue_full``            | a DOORBELL write started with no other APB access queued   | register   |
+|                                    | takes more than 4 cycles, because the doorbell queue was   |            |
+|                                    | full                                                       |            |
++------------------------------------+------------------------------------------------------------+------------+
+
+The Read and credit points are listed in the following table.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``read.split_credits``             | a Read request covers less than the rest of its WQE and    | frame      |
+|                                    | fewer than 256 responses, because PSN credits ran short    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``read.split_256``                 | a Read request asks for 256 responses and leaves part of   | frame      |
+|                                    | its WQE                                                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``read.reissue_inside``            | a Read request restarted by a rewind has a RETH address    | frame      |
+|                                    | past the WQE's remote address                              |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``read.max_rd_reached``            | a Read request brings its QP's outstanding Read requests   | frame      |
+|                                    | to ``max_rd``                                              |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``dma.all_tags``                   | a payload read is taken while 32 payload reads are         | host       |
+|                                    | outstanding                                                |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``credit.exhausted``               | CREDIT_FREE reads 0                                        | register   |
++------------------------------------+------------------------------------------------------------+------------+
+
+The acknowledgement and NAK points are listed in the following table. A point is hit by the model's action on
+the record, which the block must take as well.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``ack.coalesced``                  | an ACK acknowledges the last PSN of two or more messages   | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``ack.duplicate``                  | an ACK at an acknowledged PSN is dropped                   | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``ack.outside_window``             | an ACK or NAK past the window is dropped                   | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``ack.drop_state``                 | an ACK, NAK or READ_RSP of a QP not in RTS is dropped      | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``record.backpressure``            | an ACK or READ_RSP record waits at least one cycle with    | record     |
+|                                    | ``tready`` low                                             |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``record.unknown_type``            | a record of a type other than 1 to 4 is accepted           | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.sequence``                   | a sequence error NAK starts a rewind                       | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.sequence_copy``              | a copy of a sequence error NAK is dropped                  | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.rnr``                        | an RNR NAK starts an RNR wait                              | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.rnr_unlimited``              | an RNR NAK starts the eighth RNR wait of a QP with         | record     |
+|                                    | ``rnr_retry`` 7                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.remote_access``,             | a NAK of that code moves its QP to error                   | record     |
+| ``nak.invalid_request``,           |                                                            |            |
+| ``nak.remote_operational``         |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.inside_message``,            | a sequence error, NAKed or implied, lands after the first  | record     |
+| ``nak.inside_read``                | PSN of a Send or Write message, or inside the response     |            |
+|                                    | range of a Read                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``nak.implied_by_read_response``,  | a READ_RSP, an ACK or a NAK past the expected response     | record     |
+| ``nak.implied_by_ack``,            | raises an implied sequence error                           |            |
+| ``nak.implied_by_nak``             |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+
+The recovery points are listed in the following table.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``recovery.restart_sequence``,     | the request at the rewind PSN of a sequence error NAK, an  | frame      |
+| ``recovery.restart_rnr``,          | RNR wait or an implied sequence error appears on the wire  |            |
+| ``recovery.restart_implied``       |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``recovery.ack_timeout``           | a restart at the oldest unacknowledged PSN that only a     | frame      |
+|                                    | local ACK timeout explains appears on the wire             |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``recovery.retry_reload``          | an ACK of new PSNs restores a spent retry count            | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``replay.clamp``                   | during a replay an ACK or a sequence error NAK at or past  | record     |
+|                                    | the live PSN is cut back to it                             |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``replay.ignore``                  | an out-of-order record is ignored after an implied         | record     |
+|                                    | sequence error or a timeout                                |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``replay.drop_live``               | during a replay a READ_RSP at or past the live PSN is      | record     |
+|                                    | dropped                                                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``replay.read_one_response``       | during a replay a Read request before the horizon asks for | frame      |
+|                                    | one response and leaves part of its WQE                    |            |
++------------------------------------+------------------------------------------------------------+------------+
+
+The completion and QP state points are listed in the following table.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``cqe.local_access_error``         | a completion with status LOCAL_ACCESS_ERROR                | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cqe.retry_exceeded_timeout``,    | a completion with status RETRY_EXCEEDED and syndrome 0     | completion |
+| ``cqe.retry_exceeded_nak``         | (timeouts or implied sequence errors), or syndrome 0x60    |            |
+|                                    | (sequence error NAKs)                                      |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cqe.rnr_retry_exceeded``         | a completion with status RNR_RETRY_EXCEEDED                | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cqe.flush_several``              | a QP's second FLUSHED completion in a row                  | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cqe.flush_posted_after_error``   | a FLUSHED completion of a WQE posted while its QP was in   | completion |
+|                                    | error                                                      |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cq.full``                        | the CQ holds as many completions past the CI last written  | completion |
+|                                    | as its size                                                |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``cq.wrap``                        | the poller passes the end of a CQ ring                     | completion |
++------------------------------------+------------------------------------------------------------+------------+
+| ``qp.modify_error``,               | a MODIFY to ERROR of a QP in RTS, or a MODIFY to RESET     | command    |
+| ``qp.modify_reset``                |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``qp.error_mid_message``           | a MODIFY to ERROR while the QP's head message is partly    | command    |
+|                                    | sent                                                       |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``qp.error_during_recovery``       | a MODIFY to ERROR while a rewind or an RNR wait is pending | command    |
++------------------------------------+------------------------------------------------------------+------------+
+| ``reset.mid_traffic``              | a block reset while WQEs or build commands are outstanding | command    |
++------------------------------------+------------------------------------------------------------+------------+
+
+The register points are listed in the following table.
+
++------------------------------------+------------------------------------------------------------+------------+
+| Point                              | Hit when                                                   | Site       |
++====================================+============================================================+============+
+| ``counter.frames``,                | the counter of that name reads above 0 (``counter.bytes``  | register   |
+| ``counter.qpc_access``,            | is CNT_BYTES_LO)                                           |            |
+| ``counter.rec_drop``,              |                                                            |            |
+| ``counter.ack_drop_window``,       |                                                            |            |
+| ``counter.ack_drop_state``,        |                                                            |            |
+| ``counter.cmpl``,                  |                                                            |            |
+| ``counter.retx``,                  |                                                            |            |
+| ``counter.timeout``,               |                                                            |            |
+| ``counter.rnr_wait``,              |                                                            |            |
+| ``counter.nak_seq``,               |                                                            |            |
+| ``counter.nak_rnr``,               |                                                            |            |
+| ``counter.nak_remote_access``,     |                                                            |            |
+| ``counter.nak_invalid_req``,       |                                                            |            |
+| ``counter.nak_remote_op``,         |                                                            |            |
+| ``counter.bytes``                  |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``interrupt.cq_stall``,            | INT_STATUS reads with the bit of that name set             | register   |
+| ``interrupt.rec_drop``,            |                                                            |            |
+| ``interrupt.ack_drop``,            |                                                            |            |
+| ``interrupt.nak``,                 |                                                            |            |
+| ``interrupt.timeout``,             |                                                            |            |
+| ``interrupt.qp_error``,            |                                                            |            |
+| ``interrupt.cmd_done``             |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``interrupt.irq``                  | ``irq`` is high when INT_STATUS is read                    | register   |
++------------------------------------+------------------------------------------------------------+------------+
+| ``error_log.local_access``,        | the error log entry of that status reads with VALID set    | register   |
+| ``error_log.remote_access``,       |                                                            |            |
+| ``error_log.remote_invalid``,      |                                                            |            |
+| ``error_log.remote_op``,           |                                                            |            |
+| ``error_log.retry_exceeded``,      |                                                            |            |
+| ``error_log.rnr_retry_exceeded``   |                                                            |            |
++------------------------------------+------------------------------------------------------------+------------+
+| ``error_log.overrun``              | an error log entry reads with OVERRUN set                  | register   |
++------------------------------------+------------------------------------------------------------+------------+
+| ``register.slverr``                | an APB access completes with ``pslverr``                   | register   |
++------------------------------------+------------------------------------------------------------+------------+
+
+The tests of sections 2 to 4 hit every point but ``replay.ignore``, which needs a stale Read response to
+arrive after a replay has been sent in full. The directed test
+``tests/test_cover::test_stale_response_after_replay`` covers it.
