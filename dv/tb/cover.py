@@ -8,6 +8,8 @@ import os
 from collections import Counter
 from pathlib import Path
 
+from cocotb.task import current_task
+
 from . import layouts as L
 from .model import (
     OP_ACKNOWLEDGE,
@@ -224,10 +226,7 @@ registry = Registry()
 
 
 def current_test():
-    from cocotb.task import current_task
-
-    name = current_task().get_name()
-    return name.removeprefix("Test ")
+    return current_task().get_name().removeprefix("Test ")
 
 
 # -----------------------------------------------------------------------------
@@ -241,6 +240,7 @@ class Sampler:
     def __init__(self, env):
         self.env = env
         self.doorbells = {}
+        self.consumer = {}
         self.flushed = Counter()
         self.posted_in_error = set()
         registry.begin(current_test())
@@ -323,7 +323,8 @@ class Sampler:
         record = pending.record
         if record.rtype not in (L.REC_ACK, L.REC_READ_RSP, L.REC_BUILD_ACK, L.REC_BUILD_RD):
             self.hit("record.unknown_type")
-        if record.rtype in (L.REC_ACK, L.REC_READ_RSP) and pending.accept_cycle - pending.offer_cycle > 1:
+        waited = pending.accept_cycle - pending.offer_cycle if pending.offer_cycle is not None else 0
+        if record.rtype in (L.REC_ACK, L.REC_READ_RSP) and waited > 1:
             self.hit("record.backpressure")
         qp = self.env.model.qps.get(record.qpn)
         if qp is None:
@@ -438,18 +439,17 @@ class Sampler:
             return
         if ci_before % cq.size + taken >= cq.size:
             self.hit("cq.wrap")
-        if (cq.ci - cq.ci_written) & 0xFFFF == cq.size:
+        if (cq.ci - self.consumer.get(cq.cqn, 0)) & 0xFFFF == cq.size:
             self.hit("cq.full")
 
     # registers
 
-    def register(self, address, value, write, error, cycles):
+    def register(self, address, value, write, error, cycles=0):
         if error:
             self.hit("register.slverr")
             return
         if write:
-            if address == L.REG_DOORBELL:
-                self._doorbell(value, cycles)
+            self._register_write(address, value, cycles)
             return
         if address in COUNTER_POINTS and value:
             self.hit(COUNTER_POINTS[address])
@@ -468,6 +468,20 @@ class Sampler:
                 self.hit(ERROR_LOG_POINTS[status])
             if value >> 30 & 1:
                 self.hit("error_log.overrun")
+
+    def _register_write(self, address, value, cycles):
+        if address == L.REG_DOORBELL:
+            self._doorbell(value, cycles)
+            return
+        if not L.REG_CQ_BASE <= address < L.REG_LIMIT:
+            return
+
+        # a size write also clears the CQ's indices
+        cqn, offset = divmod(address - L.REG_CQ_BASE, L.REG_CQ_STRIDE)
+        if offset == L.CQ_CI:
+            self.consumer[cqn] = value & 0xFFFF
+        elif offset == L.CQ_LOG_SIZE:
+            self.consumer[cqn] = 0
 
     def _doorbell(self, value, cycles):
         if cycles > APB_CYCLES:

@@ -282,13 +282,12 @@ class Env:
         return error
 
     async def read(self, address, expect_error=False):
-        start = self.cycle()
         response = await self._apb(self.apb.read(address, 4), f"read 0x{address:04x}")
         error = int(response.resp) != 0
         if error != expect_error:
             self.checker.fault(f"APB read 0x{address:04x}: PSLVERR {int(error)}, expected {int(expect_error)}")
         value = int.from_bytes(response.data, "little")
-        self.cover.register(address, value, False, error, self.cycle() - start)
+        self.cover.register(address, value, False, error)
         return value
 
     async def _apb(self, access, label):
