@@ -156,6 +156,11 @@ def merge_points(points):
     for path in sorted(COVERAGE_DIR.rglob("cover*.json")):
         results = path.with_name(path.stem.replace("cover", "results", 1) + ".xml")
         name = path.relative_to(REPO)
+
+        # a restart's file older than its module's first run is left from an earlier run
+        first = path.with_name("cover.json")
+        if path != first and first.is_file() and path.stat().st_mtime < first.stat().st_mtime:
+            continue
         if not results.is_file():
             problems.append(f"{name} has no results file beside it")
             continue
