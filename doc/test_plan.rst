@@ -501,3 +501,27 @@ The register points are listed in the following table.
 The tests of sections 2 to 4 hit every point but ``replay.ignore``, which needs a stale Read response to
 arrive after a replay has been sent in full. The directed test
 ``tests/test_cover::test_stale_response_after_replay`` covers it.
+
+6.3 Results
+-----------
+
+The figures of the last full run are listed in the following table. The run was
+``python3 dv/run.py all --coverage -j 2`` followed by ``python3 dv/coverage.py``. It passed 249 unit and
+top-level tests, and the one failing test is the known issue ``tests/test_small::test_small_message_rate``,
+whose hits are not counted. No line, branch or cover point is excluded.
+
++----------------+----------------------------+--------------+
+| Measure        | Result                     | Goal         |
++================+============================+==============+
+| line           | 96.2% (3,924 of 4,077)     | 90%          |
++----------------+----------------------------+--------------+
+| branch         | 95.9% (4,739 of 4,942)     | 90%          |
++----------------+----------------------------+--------------+
+| cover points   | 112 of 112 hit             | every point  |
++----------------+----------------------------+--------------+
+
+Fourteen points are hit by one test each, so a change to that test can lose them: ``wire.ackreq_interval``,
+``wqe.sge_list_short``, ``doorbell.queue_full``, ``credit.exhausted``, ``nak.sequence_copy``,
+``nak.rnr_unlimited``, ``nak.implied_by_read_response``, ``nak.implied_by_nak``, ``replay.clamp``,
+``replay.ignore``, ``cqe.retry_exceeded_nak``, ``cqe.rnr_retry_exceeded``, ``qp.modify_reset`` and
+``error_log.rnr_retry_exceeded``.
