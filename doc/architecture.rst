@@ -136,30 +136,143 @@ above what the walk can produce.
 4. Acknowledgement and completion
 =================================
 
+4.1 Tracking and completion
+---------------------------
+
 The retransmit unit keeps one tracking entry per message in a pool of 5,120 entries linked per QP, with the
 links in a RAM of their own so that an append costs one entry write, one free-list read and one link write.
 There are 4,096 credits and at most one partly acknowledged message per QP, so 5,120 entries are always
-enough. Issue records are applied before the next ACK record. An ACK retires every entry whose last PSN it
-covers, one per cycle, and each retired entry becomes a completion. A Read retires only when its last
-response has been reported. The completion writer writes CQEs in order per QP with AWID 0.
+enough. Every issue record already queued is applied before the next ACK record of its QP. An ACK retires
+every entry whose last PSN it covers, one per cycle, and each retired entry becomes a completion. A Read
+retires only when its last response has been reported. The completion writer writes CQEs in order per QP
+with AWID 0.
 
 Every Read request has a tracking entry of its own, so the unit counts each QP's outstanding Read requests
 and keeps the scheduler's Read gate for ``max_rd``. A request that does not end its WQE completes nothing when
 it retires.
 
-The unit is split by task. ``lyr_rtx_select`` holds the input queues, chooses the next record (configuration,
-then issue records, then ACK records, then flush records and timer expiries) and runs the hold of the QP under
-recovery. ``lyr_rtx`` is the engine, with the QP table, the tracking pool and the retirement walk
-(``lyr_rtx_walk``). ``lyr_rtx_rows`` computes the row updates, ``lyr_rtx_recover`` the rewind, error and reset
-moves of a held QP, and ``lyr_rtx_notify`` the timer commands, the scheduler's block and gate messages and the
-statistics. ``lyr_rtx_timer`` keeps one deadline per QP in a RAM of its own, so that its scanner never takes
-the QP table's single port from the engine, with an armed bitmap in flops and a tick counter that runs only
-while a timer is armed.
+The unit is split by task. ``lyr_rtx_select`` holds the input queues, chooses the next record and runs the
+hold of the QP under recovery. ``lyr_rtx`` is the record pipeline, with the QP table, the tracking pool and
+the retirement walk (``lyr_rtx_walk``). ``lyr_rtx_rows`` computes the row updates, ``lyr_rtx_recover`` the
+rewind, error and reset moves of a held QP, and ``lyr_rtx_notify`` the timer commands, the scheduler's block
+and gate messages and the statistics. ``lyr_rtx_timer`` keeps one deadline per QP in a RAM of its own, so that
+its scanner never takes a QP table port from the engine, with an armed bitmap in flops and a tick counter
+that runs only while a timer is armed.
 
 The prefetch unit serves the three flush modes. A rewind refetches and sends again, an error flush refetches
 in flush mode and turns every complete WQE into a flush record (``lyr_wqe_prefetch_drain``), and a reset
 flush stops fetching until the QP is configured again. A flush record goes to the retransmit unit with no QP
 context access, which completes it with the recorded cause or as flushed.
+
+4.2 Record pipeline
+-------------------
+
+Records flow through five stages: pick (P), row (C), bound (B), walk (W) and finish (F). Each stage holds at
+most one record. Issue records end in C. ACK, READ_RSP and NAK records go on through B and W, and those whose
+walk ran end in F. The stages are listed in the following table.
+
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| Stage | Work                                      | Reads                         | Writes                       |
++=======+===========================================+===============================+==============================+
+| P     | choose a record, pop an issue record      | QP row, link of the free head | pool entry (append)          |
+|       |                                           | (append, extend)              |                              |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| C     | issue and configuration records apply the | none                          | QP row, link of the old tail |
+|       | row update and leave, flush records       |                               | (list not empty), pool entry |
+|       | complete and leave, other records         |                               | (extend), timer command,     |
+|       | register the row                          |                               | Read gate                    |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| B     | relative PSNs and window checks from the  | none                          | none                         |
+|       | registered row, then wait for W           |                               |                              |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| W     | DECIDE, then the retirement walk          | pool entry and link, one      | completions, QP row (RNR     |
+|       | (``lyr_rtx_walk``) at one entry per cycle | entry per cycle               | expiry)                      |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| F     | write back the row and splice the retired | none                          | QP row, link of the chain's  |
+|       | chain onto the free list                  |                               | last entry, credits, timer   |
+|       |                                           |                               | command, Read gate           |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+
+The QP table and the link RAM have one read and one write port, and the pool has one port. The row is read
+only in P and written only in C and F, and a stage reads only registers after C, so no logic follows a RAM
+read in the cycle of the read except the issue records' row update.
+
+A record for one entry spends three cycles in W: DECIDE issues the read of the list head, the next cycle
+registers the entry, and the third decides to retire it and stops the walk. The record passes to F in the
+cycle after the stop, and the next record enters DECIDE in that same cycle, so ACK records of different QPs
+that each retire one message leave W one every three cycles. An ACK or NAK that is dropped or has nothing to
+acknowledge leaves at DECIDE without a walk or F. A walk reads the next entry in the cycle after it registers
+one, so a walk over n entries takes n + 2 cycles in W.
+
+4.2.1 Pick rules
+^^^^^^^^^^^^^^^^
+
+P picks at most one record per cycle, in this order of priority:
+
+1. A configuration record, a recovery job for the held QP, a timer expiry or a flush record waits until every
+   stage is empty and then runs alone, so nothing else is picked until it has left the pipeline. While a
+   configuration record waits, no issue record is picked, and while any of them waits, no ACK record is
+   picked. A recovery job takes B, W and F like an ACK record and then takes the recovery steps in W (HEAD,
+   SEARCH, CTX, TRUNC, APPLY, RELEASE).
+2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
+3. An issue record is picked when its QP is in no stage, C holds no issue record, and the back end leaves the
+   ports free in this cycle and the next. The ports are free when W is not in DECIDE with a walk to start,
+   the walk has no further entry to read (no link pointer to follow and none waiting), the walk's decision
+   register is empty (so F cannot start in the next cycle), and F is empty.
+4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
+   queued, its QP is in no stage, B is empty, C holds no record bound for B, no completion waits on a full
+   CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
+   entry, ACK records pass it whatever their QP, because only their retirements can free entries.
+
+Every pick also needs the Read gate message queue empty and room in the timer command queue, as before.
+
+4.2.2 Hazards
+^^^^^^^^^^^^^
+
+The pipeline has no forwarding. A record is never picked while another record of its QP is in C, B, W or F,
+so every row read follows the row writes of all earlier records of its QP, and records of one QP are applied
+in pick order. A second ACK record of a QP therefore waits until F has written the first one's row, and
+enters DECIDE seven cycles after the first, against three for records of different QPs. One QP sends one packet per issue pipeline loop (about
+ten cycles), so its own ACK records do not arrive faster than that in steady state. The other hazards and the
+rules that cover them are listed in the following table.
+
++-----------------------------------------------+---------------------------------------------------------------+
+| Hazard                                        | Rule                                                          |
++===============================================+===============================================================+
+| two row writes in one cycle (C and F)         | an issue record is not picked while F is full or the walk's   |
+|                                               | decision register is full                                     |
++-----------------------------------------------+---------------------------------------------------------------+
+| append's pool write or free-list read at P    | an issue record is not picked in a cycle in which the walk    |
+| against a walk read                           | can read                                                      |
++-----------------------------------------------+---------------------------------------------------------------+
+| extend's pool write at C against a walk read  | the walk defers its read by one cycle                         |
++-----------------------------------------------+---------------------------------------------------------------+
+| free-list pop at P, free head updated at C    | no issue record is picked while C holds one, and F does not   |
+|                                               | finish in P or C of an issue record                           |
++-----------------------------------------------+---------------------------------------------------------------+
+| walk result registers reused by the next walk | a walk starts only in a cycle in which F is empty or finishes |
++-----------------------------------------------+---------------------------------------------------------------+
+| C cannot hold its record (the row is read     | a record bound for B is picked only when B is empty and C     |
+| data)                                         | holds no record bound for B                                   |
++-----------------------------------------------+---------------------------------------------------------------+
+| Read gate message or timer command of F       | F waits for an empty gate message queue and timer command     |
+|                                               | room                                                          |
++-----------------------------------------------+---------------------------------------------------------------+
+
+4.2.3 Records that stay queued
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An ACK record leaves the ACK queue when it completes, not when it is picked. It completes at DECIDE when it
+is dropped or has nothing to acknowledge, at F when its row is written, or at the release of the hold that
+it caused. Up to two records complete in one cycle (one at F and one at DECIDE). P reads the queue through a
+second pointer that runs ahead of the head.
+
+A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
+missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both
+cases the records picked after it are cancelled from C and B and the pick pointer returns to the head, so
+they are picked again after the recovery. C and B change no state, so cancelling them has
+no other effect. A record in W is never cancelled: W takes the next record at a stop only when the walk saw
+no missing Read response, and never after a passing NAK.
 
 5. Memories
 ===========
@@ -183,11 +296,11 @@ The memories and their macro mapping are listed in the following table.
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | WQE staging         | Segmenter         | 64 x 256       | 1R1W  | 4 x fakeregfile_64x64           |
 +---------------------+-------------------+----------------+-------+---------------------------------+
-| Retransmit QP table | Retransmit        | 1,024 x 256    | 1     | 4 x fakeram7_256x256            |
+| Retransmit QP table | Retransmit        | 1,024 x 256    | 1R1W  | 32 x fakeregfile_128x64         |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Tracking pool       | Retransmit        | 5,120 x 78     | 1     | 6 x fakeram7_2048x39            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
-| Tracking links      | Retransmit        | 5,120 x 13     | 1     | 3 x fakeram7_2048x39            |
+| Tracking links      | Retransmit        | 5,120 x 13     | 1R1W  | 40 x fakeregfile_128x64         |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Timer deadlines     | Retransmit        | 1,024 x 38     | 1     | 1 x fakeram7_2048x39            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
@@ -202,3 +315,12 @@ the result is registered as a one-hot match vector. An entry that the RAM stage 
 out of the vector, and an entry that it allocates is put in when its QP equals the granted one. A stalled
 request keeps its vector, because a stall neither allocates nor frees an entry. The check-in merge uses the
 vector directly, so the RAM write data no longer waits for the stall decision.
+
+The retransmit QP table and the tracking links have separate read and write ports because a small message
+costs an issue record and an ACK record, each with a row read and a row write, and the link RAM sees a
+free-list read, a walk read, an append write and a splice write, all within the 3.8 cycles that a
+minimum-size packet takes at 100 Gb/s. One port cannot carry four accesses in that time. The QP table takes
+8,989 um2 in 32 register-file macros instead of 11,172 um2 in four single-port macros, and the links take
+11,236 um2 in 40 macros instead of 10,161 um2 in three, so the two together are 1,108 um2 smaller than
+before. The tracking pool keeps one port, because it sees one write per append and one read per retired
+entry.
