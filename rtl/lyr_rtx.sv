@@ -88,7 +88,7 @@ module lyr_rtx
   localparam int CNT_W = $clog2(ENTRIES + 1);
   localparam int ROW_W = 256;
   localparam int ISS_DEPTH = 8;
-  localparam int ACK_DEPTH = 4;
+  localparam int ACK_DEPTH = 8;
   localparam int CFG_DEPTH = 2;
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
@@ -179,15 +179,31 @@ module lyr_rtx
     logic [2:0]         state;
   } qp_row_t;
 
+  // record fields, carried from stage to stage
+  typedef struct packed {
+    job_e              job;
+    logic [QPN_W-1:0]  qpn;
+    logic              known;
+    logic              check_nak;
+    logic              is_rsp;
+    rec_kind_e         kind;
+    logic [PSN_W-1:0]  psn;
+    logic [7:0]        syndrome;
+    logic [WIDX_W-1:0] idx;
+    logic [PSN_W-1:0]  psn_plus;  // newest PSN of the record plus one
+    logic [PSN_W-1:0]  walk_psn;  // newest PSN the record acknowledges
+  } rec_t;
+
   // ===========================================================================
   // Memories
   // ===========================================================================
 
-  logic                row_ce;
-  logic                row_we;
-  logic    [QPN_W-1:0] row_addr;
-  qp_row_t             row_wdata;
+  logic                row_re;
+  logic    [QPN_W-1:0] row_raddr;
   qp_row_t             row_rdata;
+  logic                row_we;
+  logic    [QPN_W-1:0] row_waddr;
+  qp_row_t             row_wdata;
 
   logic                pool_ce;
   logic                pool_we;
@@ -195,22 +211,26 @@ module lyr_rtx
   entry_t              pool_wdata;
   entry_t              pool_rdata;
 
-  logic                link_ce;
-  logic                link_we;
-  logic    [PTR_W-1:0] link_addr;
-  logic    [PTR_W-1:0] link_wdata;
+  logic                link_re;
+  logic    [PTR_W-1:0] link_raddr;
   logic    [PTR_W-1:0] link_rdata;
+  logic                link_we;
+  logic    [PTR_W-1:0] link_waddr;
+  logic    [PTR_W-1:0] link_wdata;
 
-  lyr_ram_1p #(
+  // An issue record and an ACK record each read and write a row, so the
+  // table and the links take one read and one write per cycle.
+  lyr_ram_1r1w #(
       .DEPTH(NUM_QP),
       .WIDTH(ROW_W)
   ) u_qp_table (
       .clk  (clk),
-      .ce   (row_ce),
+      .re   (row_re),
+      .raddr(row_raddr),
+      .rdata(row_rdata),
       .we   (row_we),
-      .addr (row_addr),
-      .wdata(row_wdata),
-      .rdata(row_rdata)
+      .waddr(row_waddr),
+      .wdata(row_wdata)
   );
 
   lyr_ram_1p #(
@@ -225,40 +245,103 @@ module lyr_rtx
       .rdata(pool_rdata)
   );
 
-  lyr_ram_1p #(
+  lyr_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH(PTR_W)
   ) u_links (
       .clk  (clk),
-      .ce   (link_ce),
+      .re   (link_re),
+      .raddr(link_raddr),
+      .rdata(link_rdata),
       .we   (link_we),
-      .addr (link_addr),
-      .wdata(link_wdata),
-      .rdata(link_rdata)
+      .waddr(link_waddr),
+      .wdata(link_wdata)
   );
 
   // ===========================================================================
-  // Record engine state
+  // Pipeline registers
   // ===========================================================================
 
+  // row stage
+  logic                    c_valid;
+  rec_t                    c_rec;
+  issue_rec_t              c_iss;
+  flush_rec_t              flush_q;
+  logic       [ PTR_W-1:0] alloc_ptr;
+  logic                    alloc_popped;
+  logic                    c_write;
+  logic                    c_entry;
+  logic                    c_extend;
+  logic                    c_flush;
+  logic                    c_bound;
 
+  // bound stage
+  logic                    b_valid;
+  rec_t                    b_rec;
+  qp_row_t                 row_b;
+  logic       [ PSN_W-1:0] b_rel_psn;
+  logic       [ PSN_W-1:0] b_rel_psn_plus;
+  logic       [ PSN_W-1:0] b_rel_span;
+  logic       [ PSN_W-1:0] b_rel_live;
+  logic       [ PSN_W-1:0] b_rel_live_less;
+  logic       [ PSN_W-1:0] b_rel_horizon;
+  logic                    b_replay_on;
+  logic                    b_clamp;
+
+  // walk stage
   state_e                  state;
   job_e                    job;
-  rec_kind_e               rec_kind;
   logic       [ QPN_W-1:0] row_key;
+  logic                    known_q;
+  logic                    check_nak;
+  logic                    walk_is_rsp;
+  rec_kind_e               rec_kind;
+  logic       [ PSN_W-1:0] rec_psn;
+  logic       [       7:0] rec_syndrome;
+  logic       [WIDX_W-1:0] rec_idx;
+  logic       [ PSN_W-1:0] psn_plus;
+  qp_row_t                 row_w;
+  logic       [ PSN_W-1:0] rel_psn;
+  logic       [ PSN_W-1:0] rel_psn_plus;
+  logic       [ PSN_W-1:0] rel_horizon;
+  logic       [ PSN_W-1:0] una_minus_one;
+  logic                    window_hit;
+  logic                    nak_window;
+  logic                    rsp_beyond;
+  logic                    clamped;
+
+  // finish stage, and the row of a recovery
+  logic                    fin_valid;
+  job_e                    fin_job;
+  logic       [ QPN_W-1:0] fin_key;
+  logic                    fin_is_rsp;
+  logic       [ PSN_W-1:0] fin_rel_horizon;
+  qp_row_t                 row_q;
+
+  // stage control
+  logic                    pipe_empty;
+  logic                    tmr_in_ready;
+  logic                    solo;
+  logic                    handoff;
+  logic                    w_accept;
+  logic                    w_stop;
+  logic                    decide_done;
+  logic                    finish_go;
+  logic                    ack_cancel;
+  logic       [       1:0] ack_pops;
+  logic                    iss_clash;
+  logic                    ack_clash;
+  logic                    back_quiet;
+  logic                    iss_free;
+  logic                    ack_free_lane;
+  logic       [ QPN_W-1:0] event_qpn;
+
   qp_row_t                 row_update;
   qp_row_t                 row_finish;
   qp_row_t                 row_trunc;
   qp_row_t                 row_fired;
   logic                    list_was_empty;
   logic                    replay_on;
-  logic                    clamp;
-  logic                    clamped;
-  logic                    window_hit;
-  logic       [ PSN_W-1:0] walk_psn_plus;
-  logic                    nak_window;
-  logic                    rsp_beyond;
-  logic                    ack_void;
   logic                    walk_implied;
   logic                    ack_implied;
   logic                    implied_set;
@@ -266,34 +349,18 @@ module lyr_rtx
   logic                    replay_after;
   logic       [ PSN_W-1:0] horizon_new;
   logic       [ PSN_W-1:0] horizon_q;
-  logic       [ PSN_W-1:0] rel_live;
-  logic       [ PSN_W-1:0] rel_horizon;
-
+  logic       [ PSN_W-1:0] walk_psn_plus;
   logic                    walk_drop;
+  logic                    ack_void;
   logic       [NUM_QP-1:0] known;
-  logic                    known_q;
-  qp_row_t                 row_q;
-  logic       [ PSN_W-1:0] psn_plus;  // newest PSN of the record plus one
-  logic       [ PSN_W-1:0] walk_psn;  // newest PSN the record acknowledges
-  logic       [ PSN_W-1:0] rec_psn;
-  logic       [       7:0] rec_syndrome;
-  logic       [WIDX_W-1:0] rec_idx;
-  flush_rec_t              flush_q;
 
   // free list, threaded through the link RAM
   logic       [ PTR_W-1:0] free_head;
   logic       [ CNT_W-1:0] free_len;
   logic       [ CNT_W-1:0] fresh;  // entries never handed out yet
   logic       [ PTR_W-1:0] alloc_next;
-  logic       [ PTR_W-1:0] alloc_ptr;
-  logic                    alloc_popped;
   logic                    entry_avail;
 
-  // acknowledgement window, relative to the oldest unacknowledged PSN
-  logic       [ PSN_W-1:0] rel_psn;
-  logic       [ PSN_W-1:0] rel_psn_plus;
-  logic       [ PSN_W-1:0] rel_span;
-  logic       [ PSN_W-1:0] una_minus_one;
   logic                    gate_issue;
   logic                    gate_walk;
   logic                    gate_after_issue;
@@ -308,7 +375,6 @@ module lyr_rtx
   logic                    decide_rec;
   logic                    decide_check;
   logic                    pick_nak;
-  logic                    check_nak;
   logic                    nak_pass;
   logic                    fire_live;
   logic                    move_error;
@@ -323,15 +389,15 @@ module lyr_rtx
   logic                    queued;
   logic       [       1:0] block_count;
   logic                    ready_en;
+  logic                    pick_enable;
   logic                    cfg_head_valid;
   rtx_cfg_t                cfg_head;
   logic                    cfg_pop;
   logic                    iss_head_valid;
   issue_rec_t              iss_head;
-  logic                    iss_pop_late;
   logic                    ack_head_valid;
   ack_rec_t                ack_head;
-  logic                    ack_pop;
+  ack_rec_t                ack_next;
   rd_err_t                 err_head;
   logic                    err_pop;
   tmr_fire_t               fire_head;
@@ -339,7 +405,6 @@ module lyr_rtx
   logic                    tmr_fire_valid;
   tmr_fire_t               tmr_fire;
   logic                    tmr_fire_ready;
-  logic                    pick;
   logic                    room;
   logic                    cmpl_room;
   logic                    take_cfg;
@@ -347,14 +412,15 @@ module lyr_rtx
   logic                    take_extend;
   logic                    take_other;
   logic                    take_live;
-
   logic                    take_rec;
   logic                    take_fire;
   logic                    take_flush;
   logic                    take_ack;
   logic                    take_junk;
+  logic                    take_row;
   logic       [ QPN_W-1:0] pick_qpn;
   job_e                    pick_job;
+  rec_t                    pick_rec;
   logic                    rec_cfg;
   logic                    rec_err;
   logic                    rec_fire;
@@ -363,8 +429,13 @@ module lyr_rtx
   logic                    hold_held;
   logic       [ QPN_W-1:0] hold_qpn;
 
-  assign pick        = state == ST_IDLE && ready_en;
   assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
+  assign pipe_empty  = !c_valid && !b_valid && state == ST_IDLE && !fin_valid;
+
+  // A record that runs alone stops every pick until the pipeline is empty.
+  assign pick_enable = ready_en && !(solo && !pipe_empty);
+  assign take_row = take_append || take_extend || take_live || take_cfg || take_ack || take_rec
+      || take_fire || take_flush;
 
   always_comb begin
     pick_job = JOB_ACK;
@@ -412,15 +483,19 @@ module lyr_rtx
       .cfg_pop        (cfg_pop),
       .iss_head_valid (iss_head_valid),
       .iss_head       (iss_head),
-      .iss_pop_late   (iss_pop_late),
       .ack_head_valid (ack_head_valid),
       .ack_head       (ack_head),
-      .ack_pop        (ack_pop),
+      .ack_next       (ack_next),
+      .ack_pops       (ack_pops),
+      .ack_cancel     (ack_cancel),
       .err_head       (err_head),
       .err_pop        (err_pop),
       .fire_head      (fire_head),
       .fire_pop       (fire_pop),
-      .pick           (pick),
+      .pick           (pick_enable),
+      .pipe_empty     (pipe_empty),
+      .iss_free       (iss_free),
+      .ack_free_lane  (ack_free_lane),
       .entry_avail    (entry_avail),
       .room           (room),
       .cmpl_room      (cmpl_room),
@@ -454,6 +529,12 @@ module lyr_rtx
   );
 
   assign flush_rec_ready = take_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) solo <= 1'b0;
+    else if (take_cfg || take_rec || take_fire || take_flush) solo <= 1'b1;
+    else if (pipe_empty) solo <= 1'b0;
+  end
 
   // ===========================================================================
   // Rewind, error and reset moves of the held QP
@@ -533,6 +614,9 @@ module lyr_rtx
 
   logic                         first_read;
   logic                         walk_can_start;
+  logic                         walk_port_free;
+  logic                         walk_more;
+  logic                         walk_deciding;
   logic                         walk_busy;
   logic                         walk_read;
   logic        [     PTR_W-1:0] walk_addr;
@@ -556,8 +640,11 @@ module lyr_rtx
   logic                         cmpl_in_ready;
   logic        [CMPL_CNT_W-1:0] cmpl_count;
 
-  // a walk starts only with a completion slot free for its first entry
-  assign first_read = state == ST_DECIDE && !walk_skip && walk_can_start;
+  // A walk starts only with a completion slot free for its first entry, and
+  // not before the finish stage has used the previous walk's result.
+  assign walk_port_free = !c_extend;
+  assign first_read = state == ST_DECIDE && !walk_skip && walk_can_start && walk_port_free
+      && (!fin_valid || finish_go);
 
   lyr_rtx_walk #(
       .CFG       (CFG),
@@ -570,10 +657,13 @@ module lyr_rtx
       .busy         (walk_busy),
       .can_start    (walk_can_start),
       .start        (first_read),
-      .is_rsp       (ack_head.is_rd_rsp),
-      .list_head    (row_q.head),
-      .list_tail    (row_q.tail),
-      .una          (row_q.una),
+      .port_free    (walk_port_free),
+      .more         (walk_more),
+      .deciding     (walk_deciding),
+      .is_rsp       (walk_is_rsp),
+      .list_head    (row_w.head),
+      .list_tail    (row_w.tail),
+      .una          (row_w.una),
       .una_minus_one(una_minus_one),
       .psn_plus     (walk_psn_plus),
       .rel_psn      (rel_psn),
@@ -606,31 +696,36 @@ module lyr_rtx
   logic fire_write;
   logic flush_hit;
   logic flush_match;
+  logic flush_write;
+  logic pop_read;
+  logic tail_link;
+
+  assign pop_read    = (take_append || take_extend) && free_len != '0;
+  assign tail_link   = c_entry && !list_was_empty;
+  assign flush_write = c_flush && flush_hit && flush_match;
 
   always_comb begin
-    row_ce     = 1'b0;
-    row_we     = 1'b0;
-    row_addr   = pick_qpn;
-    row_wdata  = row_q;
+    row_re    = take_row;
+    row_raddr = pick_qpn;
+    row_we    = 1'b0;
+    row_waddr = c_rec.qpn;
+    row_wdata = row_update;
 
     pool_ce    = 1'b0;
     pool_we    = 1'b0;
     pool_addr  = walk_addr;
     pool_wdata = '0;
 
-    link_ce    = 1'b0;
+    link_re    = 1'b0;
+    link_raddr = walk_addr;
     link_we    = 1'b0;
-    link_addr  = walk_addr;
+    link_waddr = chain_last;
     link_wdata = free_head;
 
-    // read the row, take an entry and write it
-    if (take_append || take_extend || take_live || take_cfg || take_ack || take_rec || take_fire
-        || take_flush) begin
-      row_ce = 1'b1;
-    end
-    if (take_append || take_extend) begin
-      link_ce   = free_len != '0;
-      link_addr = free_head;
+    // take an entry off the free list and write it
+    if (pop_read) begin
+      link_re    = 1'b1;
+      link_raddr = free_head;
     end
     if (take_append) begin
       pool_ce                   = 1'b1;
@@ -644,75 +739,69 @@ module lyr_rtx
       pool_wdata.done           = iss_head.done;
     end
 
-    // write the updated row
-    if (state == ST_WRITE) begin
-      row_ce    = 1'b1;
+    // row update of an issue or configuration record, and the tail link
+    if (c_write) begin
       row_we    = 1'b1;
-      row_addr  = row_key;
+      row_waddr = c_rec.qpn;
       row_wdata = row_update;
-      if ((job == JOB_APPEND || job == JOB_EXTEND) && !list_was_empty) begin
-        link_ce    = 1'b1;
-        link_we    = 1'b1;
-        link_addr  = row_rdata.tail;
-        link_wdata = alloc_ptr;
-      end
-      if (job == JOB_EXTEND) begin
-        pool_ce             = 1'b1;
-        pool_we             = 1'b1;
-        pool_addr           = alloc_ptr;
-        pool_wdata.head     = row_rdata.tail_entry;
-        pool_wdata.last_psn = iss_head.last_psn;
-        pool_wdata.done     = iss_head.done;
-      end
+    end
+    if (tail_link) begin
+      link_we    = 1'b1;
+      link_waddr = row_rdata.tail;
+      link_wdata = alloc_ptr;
+    end
+    if (c_extend) begin
+      pool_ce             = 1'b1;
+      pool_we             = 1'b1;
+      pool_addr           = alloc_ptr;
+      pool_wdata.head     = row_rdata.tail_entry;
+      pool_wdata.last_psn = c_iss.last_psn;
+      pool_wdata.done     = c_iss.done;
+    end
+
+    // a flush record consumes the error cause
+    if (flush_write) begin
+      row_we                          = 1'b1;
+      row_waddr                       = c_rec.qpn;
+      row_wdata                       = row_rdata;
+      row_wdata.mode.fail.cause.valid = 1'b0;
     end
 
     // end of an RNR wait
     if (fire_write) begin
-      row_ce    = 1'b1;
       row_we    = 1'b1;
-      row_addr  = row_key;
+      row_waddr = row_key;
       row_wdata = row_fired;
-    end
-
-    // a flush record consumes the error cause
-    if (state == ST_FLUSH && flush_hit && flush_match) begin
-      row_ce                          = 1'b1;
-      row_we                          = 1'b1;
-      row_addr                        = row_key;
-      row_wdata                       = row_rdata;
-      row_wdata.mode.fail.cause.valid = 1'b0;
     end
 
     // follow the list
     if (walk_read) begin
       pool_ce = 1'b1;
-      link_ce = 1'b1;
+      link_re = 1'b1;
     end
     if (search_read) begin
-      pool_ce   = 1'b1;
-      pool_addr = search_addr;
-      link_ce   = 1'b1;
-      link_addr = search_addr;
+      pool_ce    = 1'b1;
+      pool_addr  = search_addr;
+      link_re    = 1'b1;
+      link_raddr = search_addr;
     end
 
     // head entry of a recovery
     if (state == ST_HEAD) begin
-      pool_ce   = 1'b1;
-      pool_addr = row_q.head;
-      link_ce   = 1'b1;
-      link_addr = row_q.head;
+      pool_ce    = 1'b1;
+      pool_addr  = row_q.head;
+      link_re    = 1'b1;
+      link_raddr = row_q.head;
     end
 
     // truncate the list after the rewind point, or give all of it back
     if (state == ST_TRUNC) begin
-      row_ce    = 1'b1;
       row_we    = 1'b1;
-      row_addr  = row_key;
+      row_waddr = row_key;
       row_wdata = row_trunc;
       if (chain_any) begin
-        link_ce    = 1'b1;
         link_we    = 1'b1;
-        link_addr  = row_q.tail;
+        link_waddr = row_q.tail;
         link_wdata = free_head;
       end
       if (trunc_reopen) begin
@@ -726,15 +815,13 @@ module lyr_rtx
     end
 
     // write back the head and splice the retired chain onto the free list
-    if (state == ST_FINISH) begin
-      row_ce    = 1'b1;
+    if (finish_go) begin
       row_we    = 1'b1;
-      row_addr  = row_key;
+      row_waddr = fin_key;
       row_wdata = row_finish;
       if (retired_any) begin
-        link_ce    = 1'b1;
         link_we    = 1'b1;
-        link_addr  = chain_last;
+        link_waddr = chain_last;
         link_wdata = free_head;
       end
     end
@@ -753,15 +840,18 @@ module lyr_rtx
       .issue_rec_t(issue_rec_t),
       .rtx_cfg_t  (rtx_cfg_t)
   ) u_rows (
+      .write_job     (c_rec.job),
       .job           (job),
+      .finish_job    (fin_job),
       .rec_kind      (rec_kind),
-      .known_q       (known_q),
+      .known_q       (c_rec.known),
       .row_rdata     (row_rdata),
+      .row_walk      (row_w),
       .row_q         (row_q),
-      .iss_head      (iss_head),
+      .iss_head      (c_iss),
       .cfg_head      (cfg_head),
       .alloc_ptr     (alloc_ptr),
-      .psn_plus      (psn_plus),
+      .psn_plus      (c_rec.psn_plus),
       .una_abs       (una_abs),
       .retired_any   (retired_any),
       .new_head      (new_head),
@@ -770,9 +860,9 @@ module lyr_rtx
       .read_freed    (read_freed),
       .rel_una       (rel_una),
       .walk_implied  (walk_implied),
-      .is_rsp        (ack_head.is_rd_rsp),
+      .is_rsp        (fin_is_rsp),
       .replay_on     (replay_on),
-      .rel_horizon   (rel_horizon),
+      .rel_horizon   (fin_rel_horizon),
       .row_rewound   (row_rewound),
       .live_psn      (live_psn),
       .oldest_idx    (oldest_idx),
@@ -796,27 +886,151 @@ module lyr_rtx
       .gate_walk     (gate_walk)
   );
 
-  assign gate_after_issue = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)
-      && gate_issue;
-  assign gate_after_walk = state == ST_FINISH && gate_walk;
+  assign gate_after_issue = c_entry && gate_issue;
+  assign gate_after_walk  = finish_go && gate_walk;
 
   // ===========================================================================
-  // Engine sequencing
+  // Pick stage
   // ===========================================================================
 
-  assign state_drop = !known_q || row_q.state != QPS_RTS;
+  function automatic logic in_flight(input logic [QPN_W-1:0] qpn);
+    return c_valid && c_rec.qpn == qpn || b_valid && b_rec.qpn == qpn
+        || state != ST_IDLE && row_key == qpn || fin_valid && fin_key == qpn;
+  endfunction
+
+  // An issue record is picked only where its port uses and its row write
+  // cannot meet the walk's reads or the finish stage. The test uses registers
+  // only, so the walk's stop decision stays off the pick path.
+  assign iss_clash = in_flight(iss_head.qpn);
+  assign ack_clash = in_flight(ack_next.qpn);
+  assign back_quiet = !(state == ST_DECIDE && !walk_skip) && !walk_more && !walk_deciding
+      && !fin_valid;
+  assign iss_free = back_quiet && !c_entry && !iss_clash;
+  assign ack_free_lane = !b_valid && !c_bound && !ack_clash;
+
+  ack_rec_t source;
+
+  assign pick_nak = take_ack && !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
+
+  assign source = take_ack ? ack_next : ack_head;
+
+  always_comb begin
+    pick_rec          = '0;
+    pick_rec.job      = pick_job;
+    pick_rec.qpn      = pick_qpn;
+    pick_rec.known    = known[pick_qpn];
+    pick_rec.check_nak = pick_nak;
+    pick_rec.is_rsp   = source.is_rd_rsp;
+    pick_rec.kind     = REC_SEQ;
+    pick_rec.psn      = source.psn;
+    pick_rec.syndrome = source.syndrome;
+    pick_rec.idx      = err_head.wqe_idx;
+    pick_rec.psn_plus = (take_rec || pick_nak) ? source.psn
+        : ((take_append || take_extend || take_live) ? iss_head.last_psn : source.psn) + 1'b1;
+    pick_rec.walk_psn = (take_rec || pick_nak) ? source.psn - 1'b1 : source.psn;
+    if (pick_nak) begin
+      if (source.syndrome[7:5] == 3'b001) pick_rec.kind = REC_RNR;
+      else if (source.syndrome[4:0] == 5'd0) pick_rec.kind = REC_SEQ;
+      else pick_rec.kind = REC_FATAL;
+    end
+    if (take_rec) begin
+      if (rec_cfg) pick_rec.kind = (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
+      else if (rec_err) pick_rec.kind = REC_RD_ERR;
+      else if (rec_fire) pick_rec.kind = REC_TIMEOUT;
+      else if (ack_implied) pick_rec.kind = REC_IMPLIED;
+      else if (source.syndrome[7:5] == 3'b001) pick_rec.kind = REC_RNR;
+      else if (source.syndrome[4:0] == 5'd0) pick_rec.kind = REC_SEQ;
+      else pick_rec.kind = REC_FATAL;
+    end
+  end
+
+  // ===========================================================================
+  // Row stage
+  // ===========================================================================
+
+  assign c_entry  = c_valid && (c_rec.job == JOB_APPEND || c_rec.job == JOB_EXTEND);
+  assign c_extend = c_valid && c_rec.job == JOB_EXTEND;
+  assign c_write  = c_entry || c_valid && (c_rec.job == JOB_LIVE || c_rec.job == JOB_CONFIG);
+  assign c_flush  = c_valid && c_rec.job == JOB_FLUSH;
+  assign c_bound  = c_valid && (c_rec.job == JOB_ACK || c_rec.job == JOB_REC
+      || c_rec.job == JOB_FIRE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid      <= 1'b0;
+      c_rec        <= '0;
+      alloc_ptr    <= '0;
+      alloc_popped <= 1'b0;
+      flush_q      <= '0;
+    end else begin
+      c_valid <= take_row && !(ack_cancel && take_ack);
+      if (take_row) begin
+        c_rec        <= pick_rec;
+        alloc_ptr    <= alloc_next;
+        alloc_popped <= pop_read;
+      end
+      if (take_flush) flush_q <= flush_rec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_append || take_extend || take_live) c_iss <= iss_head;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known <= '0;
+    end else if (c_write && c_rec.job == JOB_CONFIG && !cfg_head.modify) begin
+      known[c_rec.qpn] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Bound stage
+  // ===========================================================================
+
+  // Positions are taken relative to the oldest unacknowledged PSN, from the
+  // registered row, so no arithmetic follows the table read.
+  assign b_rel_psn       = b_rec.walk_psn - row_b.una;
+  assign b_rel_psn_plus  = b_rec.psn_plus - row_b.una;
+  assign b_rel_span      = row_b.nxt - row_b.una;
+  assign b_rel_live      = row_b.mode.run.live - row_b.una;
+  assign b_rel_live_less = row_b.mode.run.live + ~row_b.una;
+  assign b_rel_horizon   = row_b.mode.run.horizon - row_b.una;
 
   // During a replay the window reaches at least to the horizon, and nothing at
   // or past the live PSN is acknowledged. A Read response there is dropped, and
-  // an ACK or NAK is cut back to it in the bound step.
+  // an ACK or NAK is cut back to it.
+  assign b_replay_on = row_b.state == QPS_RTS && row_b.mode.run.replay;
+  assign b_clamp = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else if (c_bound) b_valid <= !(ack_cancel && c_rec.job == JOB_ACK);
+    else if (handoff || ack_cancel && b_rec.job == JOB_ACK) b_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_bound) begin
+      b_rec <= c_rec;
+      row_b <= row_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // Walk stage
+  // ===========================================================================
+
+  assign state_drop = !known_q || row_w.state != QPS_RTS;
   assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
   assign walk_drop = state_drop || !window_hit || rsp_beyond;
-  assign ack_void = !walk_drop && (row_q.empty || rel_psn_plus == '0);
+  assign ack_void = !walk_drop && (row_w.empty || rel_psn_plus == '0);
   assign decide_ack = state == ST_DECIDE && job == JOB_ACK && !check_nak;
   assign decide_rec = state == ST_DECIDE && job == JOB_REC;
   assign decide_check = state == ST_DECIDE && job == JOB_ACK && check_nak;
-  assign fire_live = known_q && row_q.state == QPS_RTS && row_q.retry.rnr_wait;
+  assign fire_live = known_q && row_w.state == QPS_RTS && row_w.retry.rnr_wait;
   assign fire_write = state == ST_DECIDE && job == JOB_FIRE && fire_live;
+  assign walk_psn_plus = clamped ? row_w.mode.run.live : psn_plus;
 
   // A NAK at p acknowledges the PSNs before p, so its walk runs to p - 1. A
   // sequence NAK at the PSN of the last sequence NAK rewind, with nothing
@@ -827,69 +1041,59 @@ module lyr_rtx
   always_comb begin
     unique case (rec_kind)
       REC_SEQ: begin
-        rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait
-            || row_q.retry.nak_valid && row_q.retry.nak_psn == rec_psn;
+        rec_drop = state_drop || row_w.empty || !nak_window || row_w.retry.rnr_wait
+            || row_w.retry.nak_valid && row_w.retry.nak_psn == rec_psn;
       end
       REC_RNR, REC_FATAL:
-      rec_drop = state_drop || row_q.empty || !nak_window || row_q.retry.rnr_wait;
+      rec_drop = state_drop || row_w.empty || !nak_window || row_w.retry.rnr_wait;
       REC_IMPLIED:
-      rec_drop = state_drop || row_q.empty || row_q.mode.run.ignore || row_q.retry.rnr_wait;
+      rec_drop = state_drop || row_w.empty || row_w.mode.run.ignore || row_w.retry.rnr_wait;
       REC_RD_ERR: rec_drop = state_drop;
-      REC_TIMEOUT: rec_drop = state_drop || row_q.empty || row_q.retry.rnr_wait;
-      REC_TO_ERROR: rec_drop = !known_q || row_q.state == QPS_ERROR;
+      REC_TIMEOUT: rec_drop = state_drop || row_w.empty || row_w.retry.rnr_wait;
+      REC_TO_ERROR: rec_drop = !known_q || row_w.state == QPS_ERROR;
       default: rec_drop = !known_q;
     endcase
   end
+
   // A NAK counts by its own kind once its walk has shown that it passes no
   // missing Read response. One that does counts as the implied sequence error.
   assign nak_settled = decide_rec && !rec_drop && rec_is_nak && nak_skip
-      || state == ST_FINISH && job == JOB_REC && rec_is_nak && !walk_implied;
+      || finish_go && fin_job == JOB_REC && rec_is_nak && !walk_implied;
 
   assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
       : job != JOB_ACK || check_nak || walk_drop || ack_void;
 
   // A NAK first passes through the ACK path, which reads its row and drops it
   // there when it cannot act. Only a NAK that can act asks for a hold.
-  assign pick_nak = take_ack && !ack_head.is_rd_rsp && ack_head.syndrome[7:5] != 3'd0;
   assign nak_pass = decide_check && !rec_drop;
-  assign iss_pop_late = state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND || job == JOB_LIVE);
-  assign cfg_pop = state == ST_WRITE && job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
-  assign ack_pop = take_junk || state == ST_RELEASE && rec_nak || decide_check && rec_drop
-      || decide_ack && walk_skip || state == ST_FINISH && job == JOB_ACK && !implied_set;
+  assign decide_done = decide_ack && walk_skip || decide_check && rec_drop;
+  assign w_stop = state == ST_WALK && stop;
 
-  // An ACK or Read response that passes a missing Read response is an implied
-  // sequence error. It stays queued, to act again once its QP is held.
-  assign implied_set = state == ST_FINISH && job == JOB_ACK && walk_implied
-      && !row_finish.mode.run.ignore;
-  assign err_pop = state == ST_RELEASE && rec_err;
-  assign fire_pop = state == ST_DECIDE && job == JOB_FIRE || state == ST_RELEASE && rec_fire;
+  // The next record enters in the cycle after a stop, unless the walk saw a
+  // missing Read response, which may keep the record queued.
+  assign w_accept = state == ST_IDLE && !(fin_valid && walk_implied) || decide_done
+      || w_stop && job == JOB_ACK && !walk_implied && !implied;
+  assign handoff = b_valid && w_accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state   <= ST_IDLE;
-      job     <= JOB_APPEND;
-      row_key <= '0;
+      state <= ST_IDLE;
     end else begin
       unique case (state)
-        ST_IDLE: begin
-          if (take_ack || take_rec || take_fire) state <= ST_CHECK;
-          else if (take_append || take_extend || take_cfg || take_live) state <= ST_WRITE;
-          else if (take_flush) state <= ST_FLUSH;
-        end
-        ST_WRITE:   state <= ST_IDLE;
-        ST_FLUSH:   state <= ST_IDLE;
-        ST_CHECK:   state <= ST_BOUND;
-        ST_BOUND:   state <= ST_DECIDE;
+        ST_IDLE: if (handoff) state <= ST_DECIDE;
         ST_DECIDE: begin
           if (job == JOB_FIRE) state <= ST_IDLE;
-          else if (job == JOB_ACK && walk_skip) state <= ST_IDLE;
+          else if (job == JOB_ACK && walk_skip) state <= handoff ? ST_DECIDE : ST_IDLE;
           else if (job == JOB_REC && rec_drop) state <= ST_RELEASE;
           else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
           else if (first_read) state <= ST_WALK;
         end
-        ST_WALK:    if (stop) state <= ST_FINISH;
+        ST_WALK: begin
+          if (stop && job == JOB_REC) state <= ST_FINISH;
+          else if (stop) state <= handoff ? ST_DECIDE : ST_IDLE;
+        end
         ST_FINISH: begin
-          if (job != JOB_REC) state <= ST_IDLE;
+          if (!finish_go) state <= ST_FINISH;
           else if (rec_is_nak && walk_implied && row_finish.mode.run.ignore) state <= ST_RELEASE;
           else state <= ST_HEAD;
         end
@@ -901,110 +1105,54 @@ module lyr_rtx
         ST_RELEASE: state <= ST_IDLE;
         default:    state <= ST_IDLE;
       endcase
-      if (pick) begin
-        job     <= pick_job;
-        row_key <= pick_qpn;
-      end
     end
   end
 
-  // record fields taken at selection
+  // record and window taken over from the bound stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      job          <= JOB_APPEND;
+      row_key      <= '0;
       known_q      <= 1'b0;
-      psn_plus     <= '0;
-      walk_psn     <= '0;
-      alloc_ptr    <= '0;
-      alloc_popped <= 1'b0;
+      check_nak    <= 1'b0;
+      walk_is_rsp  <= 1'b0;
       rec_kind     <= REC_SEQ;
       rec_psn      <= '0;
       rec_syndrome <= '0;
       rec_idx      <= '0;
-      check_nak    <= 1'b0;
-      flush_q      <= '0;
-    end else begin
-      if (state == ST_FINISH && job == JOB_REC && rec_is_nak && walk_implied) begin
-        rec_kind <= REC_IMPLIED;
-      end
-      if (pick) begin
-        known_q <= known[pick_qpn];
-        check_nak <= pick_nak;
-        psn_plus <= (take_rec || pick_nak) ? ack_head.psn
-          : ((take_append || take_extend || take_live) ? iss_head.last_psn : ack_head.psn) + 1'b1;
-        walk_psn <= (take_rec || pick_nak) ? ack_head.psn - 1'b1 : ack_head.psn;
-        if (pick_nak) begin
-          rec_psn      <= ack_head.psn;
-          rec_syndrome <= ack_head.syndrome;
-          if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
-          else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
-          else rec_kind <= REC_FATAL;
-        end
-        alloc_ptr <= alloc_next;
-        alloc_popped <= (take_append || take_extend) && free_len != '0;
-        if (take_rec) begin
-          rec_psn      <= ack_head.psn;
-          rec_syndrome <= ack_head.syndrome;
-          rec_idx      <= err_head.wqe_idx;
-          if (rec_cfg) rec_kind <= (cfg_head.state == QPS_ERROR) ? REC_TO_ERROR : REC_TO_RESET;
-          else if (rec_err) rec_kind <= REC_RD_ERR;
-          else if (rec_fire) rec_kind <= REC_TIMEOUT;
-          else if (ack_implied) rec_kind <= REC_IMPLIED;
-          else if (ack_head.syndrome[7:5] == 3'b001) rec_kind <= REC_RNR;
-          else if (ack_head.syndrome[4:0] == 5'd0) rec_kind <= REC_SEQ;
-          else rec_kind <= REC_FATAL;
-        end
-        if (take_flush) flush_q <= flush_rec;
-      end
+      psn_plus     <= '0;
+      window_hit   <= 1'b0;
+      nak_window   <= 1'b0;
+      rsp_beyond   <= 1'b0;
+      clamped      <= 1'b0;
+    end else if (handoff) begin
+      job          <= b_rec.job;
+      row_key      <= b_rec.qpn;
+      known_q      <= b_rec.known;
+      check_nak    <= b_rec.check_nak;
+      walk_is_rsp  <= b_rec.is_rsp;
+      rec_kind     <= b_rec.kind;
+      rec_psn      <= b_rec.psn;
+      rec_syndrome <= b_rec.syndrome;
+      rec_idx      <= b_rec.idx;
+      psn_plus     <= b_rec.psn_plus;
+      window_hit   <= b_rel_psn < b_rel_span || b_replay_on && b_rel_psn < b_rel_horizon;
+      nak_window   <= b_rel_psn_plus < b_rel_span || b_replay_on && b_rel_psn_plus < b_rel_horizon;
+      rsp_beyond   <= b_replay_on && b_rel_psn_plus > b_rel_live && b_rec.is_rsp;
+      clamped      <= b_clamp;
+    end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
+      rec_kind <= REC_IMPLIED;
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      known <= '0;
-    end else if (state == ST_WRITE && job == JOB_CONFIG && !cfg_head.modify) begin
-      known[row_key] <= 1'b1;
-    end
-  end
-
-  // row and window of the record under way
-  always_ff @(posedge clk) begin
-    if (state == ST_FINISH) row_q <= row_finish;
-    if (state == ST_CHECK) begin
-      row_q         <= row_rdata;
-      rel_psn       <= walk_psn - row_rdata.una;
-      rel_psn_plus  <= psn_plus - row_rdata.una;
-      rel_span      <= row_rdata.nxt - row_rdata.una;
-      rel_live      <= row_rdata.mode.run.live - row_rdata.una;
-      rel_horizon   <= row_rdata.mode.run.horizon - row_rdata.una;
-      una_minus_one <= row_rdata.una - 1'b1;
-    end
-    if (state == ST_BOUND && clamp) begin
-      rel_psn      <= rel_live - 1'b1;
-      rel_psn_plus <= rel_live;
-    end
-  end
-
-  // bound step: window and live PSN, taken before the record acts
-  assign clamp = replay_on && rel_psn_plus > rel_live && !ack_head.is_rd_rsp;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_hit <= 1'b0;
-      nak_window <= 1'b0;
-      rsp_beyond <= 1'b0;
-      clamped    <= 1'b0;
-    end else if (state == ST_BOUND) begin
-      window_hit <= rel_psn < rel_span || replay_on && rel_psn < rel_horizon;
-      nak_window <= rel_psn_plus < rel_span || replay_on && rel_psn_plus < rel_horizon;
-      rsp_beyond <= replay_on && rel_psn_plus > rel_live && ack_head.is_rd_rsp;
-      clamped    <= clamp;
-    end
-  end
-
-  assign walk_psn_plus = clamped ? row_q.mode.run.live : psn_plus;
 
   always_ff @(posedge clk) begin
-    if (state == ST_TRUNC) horizon_q <= horizon_new;
+    if (handoff) begin
+      row_w         <= row_b;
+      rel_psn       <= b_clamp ? b_rel_live_less : b_rel_psn;
+      rel_psn_plus  <= b_clamp ? b_rel_live : b_rel_psn_plus;
+      rel_horizon   <= b_rel_horizon;
+      una_minus_one <= row_b.una - 1'b1;
+    end
   end
 
   // implied sequence error seen by the walk
@@ -1014,7 +1162,63 @@ module lyr_rtx
     else if (implied) walk_implied <= 1'b1;
   end
 
-  // free list
+  // ===========================================================================
+  // Finish stage
+  // ===========================================================================
+
+  // The finish stage waits for room for its gate message and timer command.
+  // Nothing else writes a row or a link in its cycle, because no issue record
+  // is picked while it is full or about to fill.
+  assign finish_go = fin_valid && block_count == '0 && tmr_in_ready;
+
+  assign implied_set = finish_go && fin_job == JOB_ACK && walk_implied
+      && !row_finish.mode.run.ignore;
+  assign ack_cancel = nak_pass || implied_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid <= 1'b0;
+      fin_job   <= JOB_APPEND;
+      fin_key   <= '0;
+    end else begin
+      if (w_stop) begin
+        fin_valid <= 1'b1;
+        fin_job   <= job;
+        fin_key   <= row_key;
+      end else if (finish_go) begin
+        fin_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_stop) begin
+      fin_is_rsp      <= walk_is_rsp;
+      fin_rel_horizon <= rel_horizon;
+    end
+    if (w_stop || decide_rec) row_q <= row_w;
+    else if (finish_go && fin_job == JOB_REC) row_q <= row_finish;
+    if (state == ST_TRUNC) horizon_q <= horizon_new;
+  end
+
+  // ACK queue records completed in this cycle
+  logic decide_pop;
+  logic finish_pop;
+  logic release_pop;
+
+  assign decide_pop  = decide_done;
+  assign finish_pop  = finish_go && fin_job == JOB_ACK && !implied_set;
+  assign release_pop = state == ST_RELEASE && rec_nak;
+  assign ack_pops    = 2'(decide_pop) + 2'(finish_pop) + 2'(take_junk) + 2'(release_pop);
+
+  assign cfg_pop  = c_write && c_rec.job == JOB_CONFIG || state == ST_RELEASE && rec_cfg;
+  assign err_pop  = state == ST_RELEASE && rec_err;
+  assign fire_pop = state == ST_DECIDE && job == JOB_FIRE || state == ST_RELEASE && rec_fire;
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_head <= '0;
@@ -1025,8 +1229,8 @@ module lyr_rtx
         if (free_len != '0) free_len <= free_len - 1'b1;
         else fresh <= fresh + 1'b1;
       end
-      if (state == ST_WRITE && alloc_popped) free_head <= link_rdata;
-      if (state == ST_FINISH && retired_any) begin
+      if (c_entry && alloc_popped) free_head <= link_rdata;
+      if (finish_go && retired_any) begin
         free_head <= row_q.head;
         free_len  <= free_len + retired_cnt;
       end
@@ -1043,21 +1247,22 @@ module lyr_rtx
 
   // A flush record completes its WQE only for a QP in error, with the cause
   // status for the cause WQE and FLUSHED for every other one.
-  assign flush_hit = known_q && row_rdata.state == QPS_ERROR;
+  assign flush_hit = c_rec.known && row_rdata.state == QPS_ERROR;
   assign flush_match = row_rdata.mode.fail.cause.valid
       && row_rdata.mode.fail.cause.wqe_idx == flush_q.wqe_idx;
-  assign cmpl_push = retire && retire_done || state == ST_FLUSH && flush_hit;
+  assign cmpl_push = retire && retire_done || c_flush && flush_hit;
   assign cmpl_room = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
 
   always_comb begin
     cmpl_in          = '0;
     cmpl_in.qpn      = row_key;
-    cmpl_in.cqn      = row_q.cqn;
+    cmpl_in.cqn      = row_w.cqn;
     cmpl_in.wqe_idx  = retire_entry.wqe_idx;
     cmpl_in.opcode   = 8'(retire_entry.op);
     cmpl_in.status   = 8'(CST_SUCCESS);
     cmpl_in.syndrome = '0;
-    if (state == ST_FLUSH) begin
+    if (c_flush) begin
+      cmpl_in.qpn      = c_rec.qpn;
       cmpl_in.cqn      = row_rdata.cqn;
       cmpl_in.wqe_idx  = flush_q.wqe_idx;
       cmpl_in.opcode   = 8'(flush_q.wqe_op);
@@ -1088,7 +1293,7 @@ module lyr_rtx
       credit_ret_valid <= 1'b0;
       credit_ret       <= '0;
     end else begin
-      credit_ret_valid <= state == ST_FINISH && rel_una != '0 || state == ST_TRUNC && discard != '0;
+      credit_ret_valid <= finish_go && rel_una != '0 || state == ST_TRUNC && discard != '0;
       credit_ret <= (state == ST_TRUNC) ? discard : CRED_W'(rel_una);
     end
   end
@@ -1097,15 +1302,17 @@ module lyr_rtx
   // Timer commands, scheduler blocking and statistics
   // ===========================================================================
 
-  logic tmr_in_ready;
   logic tmr_cmd_valid;
   logic tmr_active;
   logic config_unblock;
 
   // A context WRITE lifts the block of a QP left in error or in an RNR wait.
-  assign config_unblock = state == ST_WRITE && job == JOB_CONFIG && !cfg_head.modify
-      && list_was_empty && known_q
+  assign config_unblock = c_write && c_rec.job == JOB_CONFIG && !cfg_head.modify
+      && list_was_empty && c_rec.known
       && (row_rdata.state == QPS_ERROR || row_rdata.retry.rnr_wait);
+
+  // The row stage and the finish stage never report in one cycle.
+  assign event_qpn = (c_write || c_flush) ? c_rec.qpn : (fin_valid ? fin_key : row_key);
 
   lyr_rtx_notify #(
       .CFG       (CFG),
@@ -1117,15 +1324,18 @@ module lyr_rtx
       .clk             (clk),
       .rst_n           (rst_n),
       .prescale        (glb_cfg.prescale),
-      .state           (state),
-      .job             (job),
+      .issue_write     (c_entry),
+      .finish_ack      (finish_go && fin_job == JOB_ACK),
+      .step_trunc      (state == ST_TRUNC),
+      .walk_ack        (job == JOB_ACK),
       .rec_kind        (rec_kind),
-      .row_key         (row_key),
-      .row_rdata       (row_rdata),
+      .event_qpn       (event_qpn),
+      .issue_row       (row_rdata),
+      .walk_row        (row_w),
       .row_q           (row_q),
       .row_finish      (row_finish),
       .list_was_empty  (list_was_empty),
-      .known_q         (known_q),
+      .known_q         (c_rec.known),
       .rel_una         (rel_una),
       .discard         (discard),
       .fire_write      (fire_write),
@@ -1172,16 +1382,17 @@ module lyr_rtx
   // Activity
   // ===========================================================================
 
-  assign active = state != ST_IDLE || queued || cmpl_valid || credit_ret_valid || walk_busy
-      || hold_valid || stat_ev != '0 || hold_busy || tmr_cmd_valid || tmr_active
-      || block_count != '0;
+  assign active = state != ST_IDLE || c_valid || b_valid || fin_valid || queued || cmpl_valid
+      || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0 || hold_busy
+      || tmr_cmd_valid || tmr_active || block_count != '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid, ack_head.bth_opcode, retire_entry.slots, retire_entry.first_psn,
-      cmpl_in_ready, hold_held, hold_qpn, head_entry.done, head_entry.last_psn,
-      head_entry.head.first_psn, head_entry.head.slots, cfg_head.qpn, iss_head.qpn,
-      ack_head.qpn, err_head.qpn, fire_head, flush_q.slots, flush_q.qpn, row_q.max_rd,
-      glb_cfg.enable, glb_cfg.src_mac, glb_cfg.ttl};
+  assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid,
+      ack_head.bth_opcode, ack_next.bth_opcode, retire_entry.slots, retire_entry.first_psn,
+      cmpl_in_ready, hold_held, head_entry.done, head_entry.last_psn, head_entry.head.first_psn,
+      head_entry.head.slots, cfg_head.qpn, iss_head.qpn, c_iss.qpn, ack_head.qpn, err_head.qpn,
+      fire_head, flush_q.slots, flush_q.qpn, row_q.max_rd, glb_cfg.enable, glb_cfg.src_mac,
+      glb_cfg.ttl, c_rec.walk_psn, b_rec.check_nak, take_other, source.qpn, source.bth_opcode};
 
   // ===========================================================================
   // Assertions
@@ -1194,32 +1405,32 @@ module lyr_rtx
 
   a_entry_for_append :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pick && room && iss_head_valid && !entry_avail && !take_cfg
+      !(pick_enable && room && iss_head_valid && !entry_avail && !take_cfg
           && (iss_head.kind == ISS_MESSAGE || iss_head.kind == ISS_READ
           || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ))))
   else $error("lyr_rtx: no tracking entry for an issue record");
 
   a_append_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_APPEND && known_q |-> iss_head.first_psn == row_rdata.nxt)
+      c_valid && c_rec.job == JOB_APPEND && c_rec.known |-> c_iss.first_psn == row_rdata.nxt)
   else
     $error(
         "lyr_rtx: message of QP %0d starts at PSN %0h, expected %0h",
-        row_key,
-        iss_head.first_psn,
+        c_rec.qpn,
+        c_iss.first_psn,
         row_rdata.nxt
     );
 
   a_extend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_EXTEND |-> known_q && row_rdata.tail_entry.op == 2'(WQE_READ)
-          && row_rdata.tail_entry.wqe_idx == iss_head.wqe_idx && iss_head.first_psn == row_rdata.nxt)
-  else $error("lyr_rtx: Read extension of QP %0d without an open Read", row_key);
+      c_extend |-> c_rec.known && row_rdata.tail_entry.op == 2'(WQE_READ)
+          && row_rdata.tail_entry.wqe_idx == c_iss.wqe_idx && c_iss.first_psn == row_rdata.nxt)
+  else $error("lyr_rtx: Read extension of QP %0d without an open Read", c_rec.qpn);
 
   a_known_append :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE && job == JOB_APPEND |-> known_q && row_rdata.state != QPS_ERROR)
-  else $error("lyr_rtx: issue record for QP %0d, unconfigured or in error", row_key);
+      c_valid && c_rec.job == JOB_APPEND |-> c_rec.known && row_rdata.state != QPS_ERROR)
+  else $error("lyr_rtx: issue record for QP %0d, unconfigured or in error", c_rec.qpn);
 
   a_cmpl_room :
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_push |-> cmpl_in_ready)
@@ -1227,7 +1438,7 @@ module lyr_rtx
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_FINISH |-> rel_una <= PSN_W'(CFG.psn_credits))
+      finish_go |-> rel_una <= PSN_W'(CFG.psn_credits))
   else $error("lyr_rtx: one acknowledgement returns %0d credits", rel_una);
 
   a_cmpl_stable :
@@ -1243,14 +1454,73 @@ module lyr_rtx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) row_fresh <= 1'b0;
-    else row_fresh <= row_ce && !row_we;
+    else row_fresh <= row_re;
   end
 
   a_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_WRITE || state == ST_CHECK || state == ST_FLUSH |-> row_fresh)
-  else $error("lyr_rtx: QP %0d row used without a read", row_key);
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> row_fresh)
+  else $error("lyr_rtx: QP %0d row used without a read", c_rec.qpn);
 
+  // one record per QP in the pipeline, so no row read misses a write
+  a_row_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_row |-> !in_flight(pick_qpn))
+  else $error("lyr_rtx: QP %0d picked with a record of it in the pipeline", pick_qpn);
+
+  a_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_cfg || take_rec || take_fire || take_flush |-> pipe_empty)
+  else $error("lyr_rtx: record that runs alone picked with the pipeline busy");
+
+  a_row_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {c_write, flush_write, fire_write, state == ST_TRUNC, finish_go}
+  ))
+  else $error("lyr_rtx: two QP table writes in one cycle");
+
+  a_pool_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_append, c_extend, walk_read, search_read, state == ST_HEAD,
+       state == ST_TRUNC && trunc_reopen}
+  ))
+  else $error("lyr_rtx: two pool accesses in one cycle");
+
+  a_link_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pop_read, walk_read, search_read, state == ST_HEAD}
+  ))
+  else $error("lyr_rtx: two link reads in one cycle");
+
+  a_link_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {tail_link, state == ST_TRUNC && chain_any, finish_go && retired_any}
+  ))
+  else $error("lyr_rtx: two link writes in one cycle");
+
+  a_free_list_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_append || take_extend) |-> !c_entry && !finish_go && !fin_valid)
+  else $error("lyr_rtx: free-list pop meets another free-list update");
+
+  a_walk_result_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) first_read |-> !fin_valid || finish_go)
+  else $error("lyr_rtx: walk started before the finish stage used the last result");
+
+  a_bound_free :
+  assert property (@(posedge clk) disable iff (!rst_n) c_bound |-> !b_valid || handoff)
+  else $error("lyr_rtx: bound stage full when the row stage passed a record");
+
+  a_cancel_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_cancel |-> !handoff && !(b_valid && b_rec.job != JOB_ACK)
+          && !(c_bound && c_rec.job != JOB_ACK))
+  else $error("lyr_rtx: cancel met a record that is not an acknowledgement");
+
+  // records of one QP reach the walk in pick order, after the last one's finish
+  a_qp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handoff |-> !(fin_valid && !finish_go && fin_key == b_rec.qpn))
+  else $error("lyr_rtx: record of QP %0d passed its predecessor", b_rec.qpn);
 `endif
 
 endmodule

@@ -16,12 +16,15 @@ module lyr_rtx_notify
     input logic        rst_n,
     input logic [15:0] prescale,
 
-    // engine
-    input state_e                 state,
-    input job_e                   job,
+    // engine steps
+    input logic                   issue_write,
+    input logic                   finish_ack,
+    input logic                   step_trunc,
+    input logic                   walk_ack,
     input rec_kind_e              rec_kind,
-    input logic      [ QPN_W-1:0] row_key,
-    input row_t                   row_rdata,
+    input logic      [ QPN_W-1:0] event_qpn,
+    input row_t                   issue_row,
+    input row_t                   walk_row,
     input row_t                   row_q,
     input row_t                   row_finish,
     input logic                   list_was_empty,
@@ -95,19 +98,22 @@ module lyr_rtx_notify
   always_comb begin
     tmr_push          = 1'b0;
     tmr_push_cmd      = '0;
-    tmr_push_cmd.qpn  = row_key;
+    tmr_push_cmd.qpn  = event_qpn;
     tmr_push_cmd.op   = TMR_ACK;
     tmr_push_cmd.code = row_q.timeout;
-    if (state == ST_WRITE && (job == JOB_APPEND || job == JOB_EXTEND)) begin
-      tmr_push          = list_was_empty && known_q && !row_rdata.retry.rnr_wait;
-      tmr_push_cmd.code = row_rdata.timeout;
+    if (issue_write) begin
+      tmr_push          = list_was_empty && known_q && !issue_row.retry.rnr_wait;
+      tmr_push_cmd.code = issue_row.timeout;
     end
-    if (state == ST_FINISH && job == JOB_ACK) begin
+    if (finish_ack) begin
       tmr_push = rel_una != '0 && !row_q.retry.rnr_wait;
       if (row_finish.empty) tmr_push_cmd.op = TMR_DISARM;
     end
-    if (fire_write) tmr_push = !row_q.empty;
-    if (state == ST_TRUNC) begin
+    if (fire_write) begin
+      tmr_push          = !walk_row.empty;
+      tmr_push_cmd.code = walk_row.timeout;
+    end
+    if (step_trunc) begin
       tmr_push = 1'b1;
       if (move_any || !trunc_keep) tmr_push_cmd.op = TMR_DISARM;
       if (!move_any && rec_kind == REC_RNR) begin
@@ -175,20 +181,20 @@ module lyr_rtx_notify
     block_load       = 1'b0;
     block_two        = 1'b0;
     block_first      = '0;
-    block_first.qpn  = row_key;
+    block_first.qpn  = event_qpn;
     block_first.read = 1'b1;
     block_second     = '0;
-    block_second.qpn = row_key;
+    block_second.qpn = event_qpn;
     if (config_unblock) begin
       block_load = 1'b1;
       block_two  = 1'b1;
     end
-    if (state == ST_TRUNC && move_any) begin
+    if (step_trunc && move_any) begin
       block_load       = 1'b1;
       block_two        = 1'b1;
       block_second.set = move_error;
     end
-    if (state == ST_TRUNC && !move_any) begin
+    if (step_trunc && !move_any) begin
       block_load       = 1'b1;
       block_two        = rec_kind == REC_RNR;
       block_second.set = 1'b1;
@@ -238,7 +244,7 @@ module lyr_rtx_notify
     end else begin
       stat_ev <= '0;
       stat_ev.nak_seq <= nak_settled && rec_kind == REC_SEQ
-          || state == ST_TRUNC && rec_kind == REC_IMPLIED;
+          || step_trunc && rec_kind == REC_IMPLIED;
       stat_ev.nak_rnr <= nak_settled && rec_kind == REC_RNR;
       stat_ev.nak_invalid_req   <= nak_settled && rec_kind == REC_FATAL && !nak_code_access
           && !nak_code_op;
@@ -249,12 +255,12 @@ module lyr_rtx_notify
           && state_drop;
       stat_ev.drop_window       <= (decide_ack && walk_drop || (decide_rec || decide_check) && rec_drop && rec_is_nak)
           && !state_drop || bad_rsp;
-      if (state == ST_TRUNC) begin
+      if (step_trunc) begin
         stat_ev.retx     <= move_any ? '0 : discard;
         stat_ev.rnr_wait <= !move_any && rec_kind == REC_RNR;
         if (move_error && cause_valid) begin
           stat_ev.err_valid <= 1'b1;
-          stat_ev.err_qpn   <= row_key;
+          stat_ev.err_qpn   <= event_qpn;
           stat_ev.err_cause <= cmpl_status_e'(8'(cause_status));
           stat_ev.err_psn   <= err_psn;
         end
@@ -287,14 +293,14 @@ module lyr_rtx_notify
         cnt_drop <= cnt_drop + 1'b1;
       end
       if (take_junk || rec_taken && rec_is_nak) cnt_nak <= cnt_nak + 1'b1;
-      if (implied && job == JOB_ACK) cnt_implied <= cnt_implied + 1'b1;
+      if (implied && walk_ack) cnt_implied <= cnt_implied + 1'b1;
       if (rd_err_taken) cnt_rd_err <= cnt_rd_err + 1'b1;
       if (take_other) cnt_hold_ack <= cnt_hold_ack + 1'b1;
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{row_rdata, row_q, row_finish};
+  assign unused_inputs = ^{issue_row, walk_row, row_q, row_finish};
 
   // ===========================================================================
   // Assertions

@@ -4,11 +4,9 @@
 
 package lyr_rtx_pkg;
 
+  // walk stage; configuration, issue and flush records end in the row stage
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_WRITE,
-    ST_CHECK,
-    ST_BOUND,
     ST_DECIDE,
     ST_WALK,
     ST_FINISH,
@@ -17,8 +15,7 @@ package lyr_rtx_pkg;
     ST_CTX,
     ST_TRUNC,
     ST_APPLY,
-    ST_RELEASE,
-    ST_FLUSH
+    ST_RELEASE
   } state_e;
 
   typedef enum logic [2:0] {

@@ -14,11 +14,14 @@ module lyr_rtx_rows
     localparam int       PTR_W       = $clog2(CFG.track_entries),
     localparam int       CNT_W       = $clog2(CFG.track_entries + 1)
 ) (
-    // record under way
+    // records in the row, walk and finish stages
+    input job_e                   write_job,
     input job_e                   job,
+    input job_e                   finish_job,
     input rec_kind_e              rec_kind,
     input logic                   known_q,
     input row_t                   row_rdata,
+    input row_t                   row_walk,
     input row_t                   row_q,
     input issue_rec_t             iss_head,
     input rtx_cfg_t               cfg_head,
@@ -107,7 +110,7 @@ module lyr_rtx_rows
 
   always_comb begin
     row_update = row_rdata;
-    unique case (job)
+    unique case (write_job)
       JOB_APPEND, JOB_EXTEND: begin
         if (list_was_empty) begin
           row_update.head = alloc_ptr;
@@ -119,7 +122,7 @@ module lyr_rtx_rows
         row_update.nxt   = psn_plus;
         row_update.reads = reads_issued;
         if (row_rdata.state == QPS_RTS) row_update.mode.run.live = live_next;
-        if (job == JOB_APPEND) begin
+        if (write_job == JOB_APPEND) begin
           row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
           row_update.tail_entry.slots     = iss_head.slots;
           row_update.tail_entry.op        = iss_head.wqe_op;
@@ -166,7 +169,7 @@ module lyr_rtx_rows
       row_finish.count = row_q.count - retired_cnt;
       row_finish.reads = reads_left;
     end
-    if (job == JOB_ACK && rel_una != '0 && !walk_implied) begin
+    if (finish_job == JOB_ACK && rel_una != '0 && !walk_implied) begin
       row_finish.retry.retry_left = row_q.retry_cnt;
       row_finish.retry.rnr_left   = row_q.rnr_retry;
       row_finish.retry.nak_valid  = 1'b0;
@@ -179,7 +182,7 @@ module lyr_rtx_rows
   end
 
   always_comb begin
-    row_fired                = row_q;
+    row_fired                = row_walk;
     row_fired.retry.rnr_wait = 1'b0;
   end
 

@@ -12,7 +12,7 @@ module lyr_rtx_select
     parameter type tmr_fire_t  = lyr_pkg::tmr_fire_t,
     parameter type hold_req_t  = lyr_pkg::hold_req_t,
     parameter int  ISS_DEPTH   = 8,
-    parameter int  ACK_DEPTH   = 4,
+    parameter int  ACK_DEPTH   = 8,
     parameter int  CFG_DEPTH   = 2,
     parameter int  ERR_DEPTH   = 4,
     parameter int  FIRE_DEPTH  = 2
@@ -48,17 +48,21 @@ module lyr_rtx_select
     input  logic       cfg_pop,
     output logic       iss_head_valid,
     output issue_rec_t iss_head,
-    input  logic       iss_pop_late,
     output logic       ack_head_valid,
     output ack_rec_t   ack_head,
-    input  logic       ack_pop,
+    output ack_rec_t   ack_next,
+    input  logic [1:0] ack_pops,
+    input  logic       ack_cancel,
     output rd_err_t    err_head,
     input  logic       err_pop,
     output tmr_fire_t  fire_head,
     input  logic       fire_pop,
 
-    // choice, in the engine's idle cycle
+    // choice, one record per cycle
     input logic pick,
+    input logic pipe_empty,
+    input logic iss_free,
+    input logic ack_free_lane,
     input logic entry_avail,
     input logic room,
     input logic cmpl_room,
@@ -75,7 +79,8 @@ module lyr_rtx_select
     output logic take_flush,
     output logic take_ack,
     output logic take_junk,
-    output logic [QPN_W-1:0] pick_qpn,  // an acknowledgement that passed a missing Read response
+    output logic [QPN_W-1:0] pick_qpn,
+    // an acknowledgement that passed a missing Read response
     input logic implied_set,
     output logic ack_implied,
     input logic nak_pass,
@@ -105,16 +110,16 @@ module lyr_rtx_select
   // Input queues
   // ===========================================================================
 
-  logic                            iss_in_ready;
-  logic                            ack_in_ready;
+  localparam int ISS_PTR_W = $clog2(ISS_DEPTH);
+  localparam int ISS_CNT_W = $clog2(ISS_DEPTH + 1);
+  localparam int ACK_PTR_W = $clog2(ACK_DEPTH);
+  localparam int ACK_CNT_W = $clog2(ACK_DEPTH + 1);
+
   logic                            cfg_in_ready;
   logic                            err_in_ready;
   logic                            fire_in_ready;
   logic                            err_head_valid;
   logic                            fire_head_valid;
-  logic                            iss_pop;
-  logic [ $clog2(ISS_DEPTH+1)-1:0] iss_count_unused;
-  logic [ $clog2(ACK_DEPTH+1)-1:0] ack_count_unused;
   logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
   logic [ $clog2(ERR_DEPTH+1)-1:0] err_count_unused;
   logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
@@ -127,41 +132,93 @@ module lyr_rtx_select
   assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_head_valid
       || fire_head_valid;
 
-  assign iss_ready = iss_in_ready && ready_en;
-  assign ack_ready = ack_in_ready && ready_en;
   assign rtx_cfg_ready = cfg_in_ready && ready_en;
   assign rd_err_ready = err_in_ready && ready_en;
   assign fire_ready = fire_in_ready && ready_en;
 
-  lyr_fifo #(
-      .T    (issue_rec_t),
-      .DEPTH(ISS_DEPTH)
-  ) u_iss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (iss_valid && iss_ready),
-      .in_data  (iss),
-      .in_ready (iss_in_ready),
-      .out_valid(iss_head_valid),
-      .out_data (iss_head),
-      .out_ready(iss_pop),
-      .count    (iss_count_unused)
-  );
+  // issue queue, searched by QP for the ACK record about to be picked
+  issue_rec_t                 iss_mem         [ISS_DEPTH];
+  logic       [ISS_PTR_W-1:0] iss_wr_ptr;
+  logic       [ISS_PTR_W-1:0] iss_rd_ptr;
+  logic       [ISS_CNT_W-1:0] iss_count;
+  logic                       iss_push;
+  logic                       iss_pop;
+  logic       [ISS_DEPTH-1:0] iss_names;
 
-  lyr_fifo #(
-      .T    (ack_rec_t),
-      .DEPTH(ACK_DEPTH)
-  ) u_ack_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ack_valid && ack_ready),
-      .in_data  (ack),
-      .in_ready (ack_in_ready),
-      .out_valid(ack_head_valid),
-      .out_data (ack_head),
-      .out_ready(ack_pop),
-      .count    (ack_count_unused)
-  );
+  assign iss_ready      = iss_count != ISS_CNT_W'(ISS_DEPTH) && ready_en;
+  assign iss_push       = iss_valid && iss_ready;
+  assign iss_head_valid = iss_count != '0;
+  assign iss_head       = iss_mem[iss_rd_ptr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_wr_ptr <= '0;
+      iss_rd_ptr <= '0;
+      iss_count  <= '0;
+    end else begin
+      if (iss_push) iss_wr_ptr <= iss_wr_ptr + 1'b1;
+      if (iss_pop) iss_rd_ptr <= iss_rd_ptr + 1'b1;
+      iss_count <= iss_count + ISS_CNT_W'(iss_push) - ISS_CNT_W'(iss_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iss_push) iss_mem[iss_wr_ptr] <= iss;
+  end
+
+  for (genvar i = 0; i < ISS_DEPTH; i++) begin : g_iss_names
+    logic [ISS_PTR_W-1:0] offset;
+    assign offset = ISS_PTR_W'(i) - iss_rd_ptr;
+    assign iss_names[i] = ISS_CNT_W'(offset) < iss_count && iss_mem[i].qpn == ack_next.qpn;
+  end
+
+  // ACK queue. A record leaves at its completion, and the pick pointer runs
+  // ahead of the head over the records already in the pipeline.
+  ack_rec_t                 ack_mem     [ACK_DEPTH];
+  logic     [ACK_PTR_W-1:0] ack_wr_ptr;
+  logic     [ACK_PTR_W-1:0] ack_head_ptr;
+  logic     [ACK_PTR_W-1:0] ack_pick_ptr;
+  logic     [ACK_CNT_W-1:0] ack_count;
+  logic     [ACK_CNT_W-1:0] ack_unpicked;
+  logic                     ack_push;
+  logic                     ack_next_valid;
+  logic                     ack_picked;
+  logic     [ACK_PTR_W-1:0] ack_head_after;
+
+  assign ack_ready      = ack_count != ACK_CNT_W'(ACK_DEPTH) && ready_en;
+  assign ack_push       = ack_valid && ack_ready;
+  assign ack_head_valid = ack_count != '0;
+  assign ack_next_valid = ack_unpicked != '0;
+  assign ack_head       = ack_mem[ack_head_ptr];
+  assign ack_next       = ack_mem[ack_pick_ptr];
+  // the NAK or implied record of a recovery leaves at the release, unpicked
+  assign ack_picked     = take_ack || take_junk || release_hold && rec_nak;
+  assign ack_head_after = ack_head_ptr + ACK_PTR_W'(ack_pops);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_wr_ptr   <= '0;
+      ack_head_ptr <= '0;
+      ack_pick_ptr <= '0;
+      ack_count    <= '0;
+      ack_unpicked <= '0;
+    end else begin
+      if (ack_push) ack_wr_ptr <= ack_wr_ptr + 1'b1;
+      ack_head_ptr <= ack_head_after;
+      ack_count    <= ack_count + ACK_CNT_W'(ack_push) - ACK_CNT_W'(ack_pops);
+      if (ack_cancel) begin
+        ack_pick_ptr <= ack_head_after;
+        ack_unpicked <= ack_count + ACK_CNT_W'(ack_push) - ACK_CNT_W'(ack_pops);
+      end else begin
+        ack_pick_ptr <= ack_pick_ptr + ACK_PTR_W'(ack_picked);
+        ack_unpicked <= ack_unpicked + ACK_CNT_W'(ack_push) - ACK_CNT_W'(ack_picked);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_push) ack_mem[ack_wr_ptr] <= ack;
+  end
 
   lyr_fifo #(
       .T    (rtx_cfg_t),
@@ -269,58 +326,85 @@ module lyr_rtx_select
   // ===========================================================================
 
   // Configuration goes first, so a QP is set up before its first issue record.
-  // Issue records come next, so every issue record already queued is applied
-  // before the next acknowledgement. The one exception is an append with no
-  // free entry, which lets acknowledgements free some. A recovery source
-  // stays at the head of its queue until its QP is held, and only issue
-  // records pass it, because they bring the hold acknowledgement. Nothing
-  // from the ACK queue acts while a completion waits on a full CQ.
+  // Configuration, recovery jobs, RNR expiries and flush records wait for an
+  // empty pipeline and run alone, and no ACK record is picked while one of
+  // them waits. Issue records come next. An ACK record is picked only while no
+  // queued issue record names its QP, except when the head issue record waits
+  // for a free tracking entry, which only acknowledgements can free. A recovery
+  // source stays at the head of its queue until its QP is held. Nothing from
+  // the ACK queue is picked while a completion waits on a full CQ.
 
   logic take_iss;
+  logic take_entry;
   logic iss_read;
   logic iss_blocked;
   logic rec_ready;
   logic ack_free;
+  logic ack_parked;
+  logic next_is_nak;
+  logic next_known;
+  logic cfg_wait;
+  logic rec_wait;
+  logic fire_wait;
+  logic flush_wait;
+  logic lone;
+  logic ack_order_ok;
+
   assign iss_read = iss_head.kind == ISS_READ
       || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ);
   assign iss_blocked = (iss_head.kind == ISS_MESSAGE || iss_read) && !entry_avail;
   assign rec_ready = hold_state == HOLD_HELD;
 
-  assign take_cfg = pick && room && cfg_head_valid && !cfg_move;
-  assign take_iss = pick && room && !take_cfg && iss_head_valid && !iss_blocked;
-  assign take_append = take_iss && iss_head.kind == ISS_MESSAGE;
-  assign take_extend = take_iss && iss_read;
-  assign take_live = take_iss && iss_head.kind == ISS_REPLAY && !iss_read;
-  assign take_other = take_iss && iss_head.kind == ISS_HOLD_ACK;
-  assign take_rec = pick && room && !take_cfg && !take_iss && rec_ready
-      && !(rec_nak && ack_stall);
-  assign take_fire = pick && room && !take_cfg && !take_iss && !take_rec && fire_head_valid
-      && !fire_ack;
-  assign take_flush = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
-      && flush_rec_valid && cmpl_room;
+  assign cfg_wait   = cfg_head_valid && !cfg_move;
+  assign rec_wait   = rec_ready && !(rec_nak && ack_stall);
+  assign fire_wait  = fire_head_valid && !fire_ack;
+  assign flush_wait = flush_rec_valid && cmpl_room;
 
-  assign ack_free = pick && room && !take_cfg && !take_iss && !take_rec && !take_fire
-      && !take_flush && ack_head_valid && !ack_stall;
-  assign take_ack = ack_free && !ack_implied && (!ack_is_nak || nak_known && !nak_passed);
-  assign take_junk = ack_free && ack_is_nak && !nak_known && !ack_implied;
+  assign take_cfg = pick && room && cfg_wait && pipe_empty;
+  assign take_other = pick && room && !cfg_wait && iss_head_valid && iss_head.kind == ISS_HOLD_ACK;
+  assign take_entry = pick && room && !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK
+      && !iss_blocked && iss_free;
+  assign take_append = take_entry && iss_head.kind == ISS_MESSAGE;
+  assign take_extend = take_entry && iss_read;
+  assign take_live = take_entry && iss_head.kind == ISS_REPLAY && !iss_read;
+  assign take_iss = take_other || take_entry;
+
+  assign lone = pick && room && !cfg_wait && !take_iss && pipe_empty;
+  assign take_rec = lone && rec_wait;
+  assign take_fire = lone && !rec_wait && fire_wait;
+  assign take_flush = lone && !rec_wait && !fire_wait && flush_wait;
+
+  assign next_is_nak = !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
+  assign next_known = ack_next.syndrome[7:5] == 3'b001
+      || ack_next.syndrome[7:5] == 3'b011 && ack_next.syndrome[4:0] <= 5'd4;
+  assign ack_parked = ack_implied || nak_passed;
+  assign ack_order_ok = iss_names == '0 || iss_head_valid && iss_head.kind != ISS_HOLD_ACK
+      && iss_blocked;
+
+  assign ack_free = pick && room && !cfg_wait && !rec_wait && !fire_wait && !flush_wait
+      && !take_iss && ack_next_valid && !ack_stall && !ack_parked && ack_order_ok;
+  assign take_ack = ack_free && ack_free_lane && (!next_is_nak || next_known);
+  // an unknown NAK is dropped at once, so only with nothing ahead of it
+  assign take_junk = ack_free && next_is_nak && !next_known && ack_pick_ptr == ack_head_ptr;
 
   // The record stays at the head, so that the QP is held before it acts again.
+  // Records ahead of it may complete in the same cycle, so setting wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ack_implied <= 1'b0;
-    else if (ack_pop) ack_implied <= 1'b0;
     else if (implied_set) ack_implied <= 1'b1;
+    else if (ack_pops != '0) ack_implied <= 1'b0;
   end
 
   // a NAK whose window check passed, waiting for its hold
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) nak_passed <= 1'b0;
-    else if (ack_pop) nak_passed <= 1'b0;
     else if (nak_pass) nak_passed <= 1'b1;
+    else if (ack_pops != '0) nak_passed <= 1'b0;
   end
-  assign iss_pop = take_other || iss_pop_late;
+  assign iss_pop = take_iss;
 
   always_comb begin
-    pick_qpn = ack_head.qpn;
+    pick_qpn = ack_next.qpn;
     if (take_cfg) pick_qpn = cfg_head.qpn;
     else if (take_iss) pick_qpn = iss_head.qpn;
     else if (take_rec) pick_qpn = hold_qpn;
@@ -381,6 +465,26 @@ module lyr_rtx_select
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_state == HOLD_HELD && rec_nak |-> ack_head_valid && ack_head.qpn == hold_qpn)
   else $error("lyr_rtx_select: NAK of held QP %0d left its queue", hold_qpn);
+
+  a_ack_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ACK_CNT_W'(ack_pops) <= ack_count - ack_unpicked + ACK_CNT_W'(ack_picked))
+  else $error("lyr_rtx_select: ACK record completed before it was picked");
+
+  a_ack_unpicked :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_unpicked <= ack_count)
+  else $error("lyr_rtx_select: ACK pick pointer past the tail");
+
+  a_issue_before_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_ack |-> iss_names == '0 || iss_head_valid && iss_blocked)
+  else $error("lyr_rtx_select: ACK record of QP %0d passed a queued issue record", ack_next.qpn);
+
+  a_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_cfg, take_iss, take_rec, take_fire, take_flush, take_ack, take_junk}
+  ))
+  else $error("lyr_rtx_select: two records picked in one cycle");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(

@@ -20,6 +20,9 @@ module lyr_rtx_walk
     // record, relative to the oldest unacknowledged PSN
     output logic             can_start,
     input  logic             start,
+    input  logic             port_free,
+    output logic             more,
+    output logic             deciding,
     input  logic             is_rsp,
     input  logic [PTR_W-1:0] list_head,
     input  logic [PTR_W-1:0] list_tail,
@@ -164,7 +167,7 @@ module lyr_rtx_walk
     if (start) begin
       read      = 1'b1;
       read_addr = list_head;
-    end else if (walk_on && !stop && room && (next_ready || pend_valid)) begin
+    end else if (walk_on && !stop && room && port_free && (next_ready || pend_valid)) begin
       read = 1'b1;
       if (next_ready) read_addr = link_rdata;
     end
@@ -255,13 +258,17 @@ module lyr_rtx_walk
 
   assign busy = walk_on || w1.valid || w2_valid;
 
+  // from registers only, for the issue pick
+  assign more = walk_on && (next_ready || pend_valid);
+  assign deciding = w2_valid;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> can_start && !pend_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> can_start && port_free && !pend_valid)
   else $error("lyr_rtx_walk: walk started with reads in flight");
 
   a_room :

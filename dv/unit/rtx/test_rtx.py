@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/lyr_regs_pkg.sv",
     "rtl/lyr_fifo.sv",
     "rtl/lyr_ram_1p.sv",
+    "rtl/lyr_ram_1r1w.sv",
     "rtl/lyr_rtx_pkg.sv",
     "rtl/lyr_rtx_walk.sv",
     "rtl/lyr_rtx_rows.sv",
