@@ -323,6 +323,7 @@ module lyr_rtx
   logic                    tmr_in_ready;
   logic                    solo;
   logic                    handoff;
+  logic                    enter_ack;  // an ACK record can no longer be cancelled
   logic                    w_accept;
   logic                    w_stop;
   logic                    decide_done;
@@ -1074,6 +1075,7 @@ module lyr_rtx
   assign w_accept = state == ST_IDLE && !(fin_valid && walk_implied) || decide_done
       || w_stop && job == JOB_ACK && !walk_implied && !implied;
   assign handoff = b_valid && w_accept;
+  assign enter_ack = handoff && b_rec.job == JOB_ACK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1519,7 +1521,8 @@ module lyr_rtx
   // records of one QP reach the walk in pick order, after the last one's finish
   a_qp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handoff |-> !(fin_valid && !finish_go && fin_key == b_rec.qpn))
+      handoff |-> !(fin_valid && !finish_go && fin_key == b_rec.qpn)
+          && !(enter_ack && fin_valid && fin_key == b_rec.qpn))
   else $error("lyr_rtx: record of QP %0d passed its predecessor", b_rec.qpn);
 `endif
 

@@ -92,7 +92,7 @@ CST_FLUSHED = 7
 # record choice of the design, sampled to apply records in its order
 PICKS = ("take_cfg", "take_append", "take_extend", "take_live", "take_other", "take_rec",
          "take_ack", "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire",
-         "rec_nak", "ack_implied")
+         "rec_nak", "ack_implied", "enter_ack")
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -640,6 +640,7 @@ class Bench:
         self.blocked = set()
         self.timer_cmds = []        # (qpn, op, code)
         self.timers = {}            # qpn -> (op, code) of the armed deadline
+        self.ack_entries = []       # (cycle, qpn) of every ACK record entering the walk stage
 
     async def start(self):
         dut = self.dut
@@ -824,8 +825,13 @@ class Bench:
                 self.checked_in(record)
             if self.on_issue:
                 self.on_issue(record)
-        if picks["take_ack"] or picks["take_junk"]:
+        # An ACK record applies once it enters the walk stage. Before that it can
+        # still be cancelled behind a NAK or an implied sequence error, and
+        # picked again.
+        if picks["enter_ack"] or picks["take_junk"]:
             record = self.accepted["ack"].popleft()
+            if picks["enter_ack"]:
+                self.ack_entries.append((self.cycle, record["qpn"]))
             is_nak = not record["is_rd_rsp"] and record["syndrome"] >> 5 != 0
             if picks["take_junk"]:
                 model.naks += 1
@@ -2413,3 +2419,192 @@ async def test_replay_rules(dut):
     await bench.drain(400)
     check_all_completed(bench, [qp])
     assert not bench.model.qps[44].replay
+
+
+# -----------------------------------------------------------------------------
+# Back-to-back records
+# -----------------------------------------------------------------------------
+
+# A record that retires one message takes three cycles in the walk stage, and the
+# next record of the same QP enters seven cycles after it.
+WALK_CYCLES = 3
+SAME_QP_CYCLES = 7
+
+
+def check_entry_rate(bench, start):
+    """Every ACK record enters the walk stage as soon as the pipeline rules allow."""
+    entries = bench.ack_entries[start:]
+    last = {}
+    for index, (cycle, qpn) in enumerate(entries):
+        if index:
+            bound = entries[index - 1][0] + WALK_CYCLES
+            if qpn in last:
+                bound = max(bound, last[qpn] + SAME_QP_CYCLES)
+            assert cycle <= bound, (
+                f"ACK record {index} of QP {qpn} entered at cycle {cycle}, by {bound} expected "
+                f"({entries[max(0, index - 3):index + 1]})")
+        last[qpn] = cycle
+    return [b[0] - a[0] for a, b in zip(entries, entries[1:])]
+
+
+async def post_sends(bench, requesters, count):
+    firsts = {}
+    for requester in requesters:
+        firsts[requester.qpn] = requester.psn
+        for _ in range(count):
+            requester.message(WQE_SEND, 1)
+    await bench.drain(2000)
+    return firsts
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_back_to_back_same_qp(dut):
+    """ACK records of one QP back to back, each retiring one message, across the PSN wrap."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    requester = Requester(bench, 5, 2, PSN_MOD - 4)
+    requester.configure()
+    await bench.run(5)
+    firsts = await post_sends(bench, [requester], 10)
+
+    start = len(bench.ack_entries)
+    for index in range(10):
+        bench.ack.queue.append({"qpn": 5, "psn": psn_add(firsts[5], index)})
+    await bench.drain(2000)
+    check_all_completed(bench, [requester])
+    gaps = check_entry_rate(bench, start)
+    dut._log.info("same-QP ACK records entered the walk stage %s cycles apart", gaps)
+    assert bench.model.drops == 0 and bench.model.in_use == 0
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_back_to_back_alternating(dut):
+    """ACK records alternating between two QPs, then among three, one message each."""
+    bench = Bench(dut, 52)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 4, 1000 * qpn) for qpn in (7, 8, 9)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(5)
+    firsts = await post_sends(bench, requesters[:2], 8)
+
+    start = len(bench.ack_entries)
+    for index in range(8):
+        for qpn in (7, 8):
+            bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
+    await bench.drain(2000)
+    gaps = check_entry_rate(bench, start)
+    dut._log.info("two QPs: ACK records entered the walk stage %s cycles apart", gaps)
+
+    start = len(bench.ack_entries)
+    for requester in requesters:
+        requester.message(WQE_SEND, 1)
+    firsts = await post_sends(bench, requesters, 8)
+    for index in range(9):
+        for qpn in (7, 8, 9):
+            psn = psn_add(firsts[qpn], index - 1)
+            bench.ack.queue.append({"qpn": qpn, "psn": psn})
+    await bench.drain(2000)
+    gaps = check_entry_rate(bench, start)
+    dut._log.info("three QPs: ACK records entered the walk stage %s cycles apart", gaps)
+    assert max(gaps[1:]) <= WALK_CYCLES, f"three QPs in turn took {gaps}"
+    check_all_completed(bench, requesters)
+    assert bench.model.drops == 0
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_with_append(dut):
+    """An issue record and the ACK record that covers it offered in the same cycle, per QP."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    requesters = [Requester(bench, qpn, 1, 77 * qpn) for qpn in (2, 3, 4, 5)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(5)
+    for _ in range(6):
+        for requester in requesters:
+            psn = requester.psn
+            requester.message(WQE_SEND, 1)
+            bench.ack.queue.append({"qpn": requester.qpn, "psn": psn})
+        await bench.run(3)
+    await bench.drain(4000)
+    check_all_completed(bench, requesters)
+    assert bench.model.drops == 0, "an ACK record was applied before the issue record it covers"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_nak_after_ack(dut):
+    """A sequence error NAK right behind an ACK record of the same QP, with more ACK records behind it."""
+    bench = Bench(dut, 54)
+    await bench.start()
+    qp = Requester(bench, 6, 1, 500)
+    other = Requester(bench, 10, 2, 900)
+    qp.configure()
+    other.configure()
+    bench.pmtu[6] = 1
+    await bench.run(5)
+    wqes = []
+    for _ in range(6):
+        first = qp.psn
+        qp.message(WQE_SEND, 1)
+        wqes.append((WQE_SEND, first, first, bench.iss.queue[-1]["slots"]))
+    await post_sends(bench, [other], 4)
+    set_live_psn(bench, 6, qp.psn)
+
+    # ACK of the first two, NAK at the fourth, then ACK records of the other QP, which are
+    # picked behind the NAK and picked again after its recovery
+    cancels = []
+    bench.on_cycle = lambda: cancels.append(bench.cycle) if (
+        int(dut.ack_cancel.value) and (int(dut.b_valid.value) or int(dut.c_valid.value)
+                                       or int(dut.take_ack.value))) else None
+    bench.ack.queue.append({"qpn": 6, "psn": 501})
+    bench.ack.queue.append({"qpn": 6, "psn": 503, "syndrome": SYN_NAK_SEQ})
+    for index in range(4):
+        bench.ack.queue.append({"qpn": 10, "psn": 900 + index})
+    done = await bench.run(400, stop=lambda: bench.rewinds)
+    assert done, "NAK not applied"
+    rewind = bench.rewinds[-1][1]
+    assert rewind is not None and rewind[0] == 503 and rewind[1] == 3 and rewind[2] == 0
+    assert rewind[3] == 3
+    assert bench.got.get(6, 0) == 3
+    assert cancels, "no record was picked behind the NAK"
+    bench.on_cycle = None
+
+    replay(qp, wqes, rewind)
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 6, "psn": 505})
+    await bench.drain(2000)
+    check_all_completed(bench, [qp, other])
+    assert bench.stats["nak_seq"] == 1 and len(bench.holds) == 2
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_issue_during_walk(dut):
+    """Issue records of other QPs arrive while one ACK record walks 24 messages."""
+    bench = Bench(dut, 55)
+    await bench.start()
+    long_qp = Requester(bench, 20, 0, 3000)
+    others = [Requester(bench, qpn, qpn % 4, 40 * qpn) for qpn in (21, 22, 23)]
+    for requester in [long_qp] + others:
+        requester.configure()
+    await bench.run(5)
+    firsts = await post_sends(bench, [long_qp], 24)
+
+    issue_cycles = []
+    bench.on_issue = lambda record: issue_cycles.append(bench.cycle)
+    bench.ack.queue.append({"qpn": 20, "psn": psn_add(firsts[20], 23)})
+    starts = {}
+    for requester in others:
+        starts[requester.qpn] = requester.psn
+        for _ in range(3):
+            requester.message(WQE_WRITE, 2)
+    await bench.drain(4000)
+    assert bench.got.get(20, 0) == 24
+    assert len(issue_cycles) == 9
+
+    for requester in others:
+        bench.ack.queue.append({"qpn": requester.qpn, "psn": psn_add(requester.psn, -1)})
+    await bench.drain(2000)
+    check_all_completed(bench, [long_qp] + others)
+    assert bench.model.drops == 0 and bench.model.in_use == 0
+
