@@ -194,8 +194,8 @@ walk ran end in F. The stages are listed in the following table.
 +-------+-------------------------------------------+-------------------------------+------------------------------+
 
 The QP table and the link RAM have one read and one write port, and the pool has one port. The row is read
-only in P and written only in C and F, and a stage reads only registers after C, so no logic follows a RAM
-read in the cycle of the read except the issue records' row update.
+only in P and written only in C and F. ACK records register the row in C and compute their relative PSNs in
+B, so no arithmetic follows the table read in the cycle of the read.
 
 A record for one entry spends three cycles in W: DECIDE issues the read of the list head, the next cycle
 registers the entry, and the third decides to retire it and stops the walk. The record passes to F in the
@@ -215,16 +215,17 @@ P picks at most one record per cycle, in this order of priority:
    picked. A recovery job takes B, W and F like an ACK record and then takes the recovery steps in W (HEAD,
    SEARCH, CTX, TRUNC, APPLY, RELEASE).
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
-3. An issue record is picked when its QP is in no stage, C holds no issue record, and the back end leaves the
-   ports free in this cycle and the next. The ports are free when W is not in DECIDE with a walk to start,
+3. An issue record is picked when its QP is in no stage, C holds no record that takes a tracking entry
+   (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free when W is not in DECIDE with a walk to start,
    the walk has no further entry to read (no link pointer to follow and none waiting), the walk's decision
    register is empty (so F cannot start in the next cycle), and F is empty.
 4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
    queued, its QP is in no stage, B is empty, C holds no record bound for B, no completion waits on a full
    CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
-   entry, ACK records pass it whatever their QP, because only their retirements can free entries.
+   entry, ACK records pass it whatever their QP, because only their retirements can free entries. A NAK with
+   a code the block does not define is dropped at P, and only when no earlier ACK record is in a stage.
 
-Every pick also needs the Read gate message queue empty and room in the timer command queue, as before.
+Every pick also needs an empty scheduler message queue and room in the timer command queue.
 
 4.2.2 Hazards
 ^^^^^^^^^^^^^
@@ -262,7 +263,7 @@ rules that cover them are listed in the following table.
 4.2.3 Records that stay queued
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-An ACK record leaves the ACK queue when it completes, not when it is picked. It completes at DECIDE when it
+The ACK queue holds eight records. An ACK record leaves it when it completes, not when it is picked. It completes at DECIDE when it
 is dropped or has nothing to acknowledge, at F when its row is written, or at the release of the hold that
 it caused. Up to two records complete in one cycle (one at F and one at DECIDE). P reads the queue through a
 second pointer that runs ahead of the head.

@@ -947,11 +947,25 @@ effect. During a replay an ACK or NAK past the live PSN is cut back to it, and a
 acknowledge is not counted as a drop. A READ_RSP at or past the live PSN is dropped and counted in
 CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
-With completions flowing, one ACK or READ_RSP record holds the record port's ACK path for 6 cycles plus one
-per retired message. A NAK at the head of the ACK queue holds it for about 5 cycles of window check, its
-hold wait and about 8 cycles more, plus its retirement walk, a QP context read and the prefetch flush. While a
-completion waits for a full CQ, no record in the ACK queue acts and no hold for a NAK starts, so the ACK path
-stops until software frees an entry.
+The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
+``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
+messages (n at least one) occupies the retirement walk for n + 2 cycles, and a record of another QP follows
+it at once, so records of different QPs that each retire one message are taken one every 3 cycles. A record
+of the same QP as the one before it waits until that one's row is written, and starts 7 cycles after it. A
+record that acknowledges nothing new, or is dropped, takes one cycle. Issue records go first, and no ACK
+record starts while a configuration, a recovery, an RNR expiry or a flush record waits for the unit.
+
+A NAK whose check passes stays at the head of the queue until its recovery ends, and holds the ACK path for
+its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recovery steps, its retirement walk,
+the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
+the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
+
+An ACK or READ_RSP record waits at the record port for at most 160 cycles. The count leaves out cycles in
+which the segmenter's outputs or the completion path are stalled, a completion is offered by the retransmit
+unit, the unit waits on the QP context store or the prefetch unit, or a flush record is offered. A release of
+a hold of the retransmit unit starts the count again, because the recovery of another QP can come first. The
+bound covers a NAK's hold acknowledgement below and its recovery steps with margin, and the top level
+asserts it.
 
 A hold of a QP, by the retransmit unit or by the registers, is acknowledged within 96 cycles, not counting
 cycles in which the segmenter's outputs or the completion path are stalled. The pipeline model bounds it at 18

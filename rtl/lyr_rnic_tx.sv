@@ -831,6 +831,39 @@ module lyr_rnic_tx
       regs_hold_wait |-> regs_hold_cycles <= HOLD_ACK_BOUND)
   else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the registers in %0d cycles",
       regs_hold_qpn, HOLD_ACK_BOUND);
+
+  // ACK path bound. An ACK or READ_RSP record waits at the record port for at
+  // most the bound, counting neither the cycles named above nor those in which
+  // the retransmit unit waits on the QP context store or the prefetch unit,
+  // takes a flush record or hands out a completion. A release of its hold
+  // starts the count again, because a recovery of another QP may come first.
+  localparam int ACK_PATH_BOUND = 160;
+
+  logic        rtx_qpc_read;
+  logic        ack_wait;
+  logic        ack_excused;
+  int unsigned ack_wait_cycles;
+
+  assign ack_wait = ack_valid && !ack_ready;
+  assign ack_excused = pipe_stall || cq_stall || (qpc_req_valid[2] && !qpc_req_ready[2])
+      || rtx_qpc_read || (flush_valid && !flush_ready) || flush_rec_valid || cmpl_valid;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      rtx_qpc_read    <= 1'b0;
+      ack_wait_cycles <= '0;
+    end else begin
+      if (qpc_req_valid[2] && qpc_req_ready[2] && qpc_req[2].op == QPC_READ) rtx_qpc_read <= 1'b1;
+      else if (qpc_rsp_valid[2]) rtx_qpc_read <= 1'b0;
+
+      if (!ack_wait || hold_valid[HOLD_RTX] && !hold[HOLD_RTX].set) ack_wait_cycles <= '0;
+      else if (!ack_excused) ack_wait_cycles <= ack_wait_cycles + 1;
+    end
+  end
+
+  a_ack_path_bound :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) ack_wait_cycles <= ACK_PATH_BOUND)
+  else $error("lyr_rnic_tx: ACK record held at the record port for %0d cycles", ack_wait_cycles);
 `endif
 
 endmodule

@@ -894,16 +894,29 @@ module lyr_rtx
   // Pick stage
   // ===========================================================================
 
-  function automatic logic in_flight(input logic [QPN_W-1:0] qpn);
-    return c_valid && c_rec.qpn == qpn || b_valid && b_rec.qpn == qpn
-        || state != ST_IDLE && row_key == qpn || fin_valid && fin_key == qpn;
-  endfunction
+  logic [3:0] flight_valid;
+  logic [3:0] iss_match;
+  logic [3:0] ack_match;
+  logic [3:0] pick_match;
+  logic [QPN_W-1:0] flight_qpn[4];
+
+  assign flight_valid = {c_valid, b_valid, state != ST_IDLE, fin_valid};
+  assign flight_qpn[0] = fin_key;
+  assign flight_qpn[1] = row_key;
+  assign flight_qpn[2] = b_rec.qpn;
+  assign flight_qpn[3] = c_rec.qpn;
+
+  for (genvar i = 0; i < 4; i++) begin : g_flight
+    assign iss_match[i]  = flight_valid[i] && flight_qpn[i] == iss_head.qpn;
+    assign ack_match[i]  = flight_valid[i] && flight_qpn[i] == ack_next.qpn;
+    assign pick_match[i] = flight_valid[i] && flight_qpn[i] == pick_qpn;
+  end
 
   // An issue record is picked only where its port uses and its row write
   // cannot meet the walk's reads or the finish stage. The test uses registers
   // only, so the walk's stop decision stays off the pick path.
-  assign iss_clash = in_flight(iss_head.qpn);
-  assign ack_clash = in_flight(ack_next.qpn);
+  assign iss_clash = iss_match != '0;
+  assign ack_clash = ack_match != '0;
   assign back_quiet = !(state == ST_DECIDE && !walk_skip) && !walk_more && !walk_deciding
       && !fin_valid;
   assign iss_free = back_quiet && !c_entry && !iss_clash;
@@ -1466,7 +1479,7 @@ module lyr_rtx
   // one record per QP in the pipeline, so no row read misses a write
   a_row_interlock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_row |-> !in_flight(pick_qpn))
+      take_row |-> pick_match == '0)
   else $error("lyr_rtx: QP %0d picked with a record of it in the pipeline", pick_qpn);
 
   a_alone :
