@@ -218,7 +218,8 @@ P picks at most one record per cycle, in this order of priority:
 3. An issue record is picked when its QP is in no stage, C holds no record that takes a tracking entry
    (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free when W is not in DECIDE with a walk to start,
    the walk has no further entry to read (no link pointer to follow and none waiting), the walk's decision
-   register is empty (so F cannot start in the next cycle), and F is empty.
+   register is empty (so F cannot start in the next cycle), and F is empty. An issue record that needs a
+   tracking entry also waits while none is free.
 4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
    queued, its QP is in no stage, B is empty, C holds no record bound for B, no completion waits on a full
    CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking

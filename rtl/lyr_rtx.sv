@@ -190,8 +190,8 @@ module lyr_rtx
     logic [PSN_W-1:0]  psn;
     logic [7:0]        syndrome;
     logic [WIDX_W-1:0] idx;
-    logic [PSN_W-1:0]  psn_plus;  // newest PSN of the record plus one
-    logic [PSN_W-1:0]  walk_psn;  // newest PSN the record acknowledges
+    logic [PSN_W-1:0]  psn_plus;   // newest PSN of the record plus one
+    logic [PSN_W-1:0]  walk_psn;   // newest PSN the record acknowledges
   } rec_t;
 
   // ===========================================================================
@@ -431,7 +431,7 @@ module lyr_rtx
   logic       [ QPN_W-1:0] hold_qpn;
 
   assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
-  assign pipe_empty  = !c_valid && !b_valid && state == ST_IDLE && !fin_valid;
+  assign pipe_empty = !c_valid && !b_valid && state == ST_IDLE && !fin_valid;
 
   // A record that runs alone stops every pick until the pipeline is empty.
   assign pick_enable = ready_en && !(solo && !pipe_empty);
@@ -900,7 +900,7 @@ module lyr_rtx
   logic [3:0] pick_match;
   logic [QPN_W-1:0] flight_qpn[4];
 
-  assign flight_valid = {c_valid, b_valid, state != ST_IDLE, fin_valid};
+  assign flight_valid  = {c_valid, b_valid, state != ST_IDLE, fin_valid};
   assign flight_qpn[0] = fin_key;
   assign flight_qpn[1] = row_key;
   assign flight_qpn[2] = b_rec.qpn;
@@ -926,19 +926,19 @@ module lyr_rtx
 
   assign pick_nak = take_ack && !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
 
-  assign source = take_ack ? ack_next : ack_head;
+  assign source   = take_ack ? ack_next : ack_head;
 
   always_comb begin
-    pick_rec          = '0;
-    pick_rec.job      = pick_job;
-    pick_rec.qpn      = pick_qpn;
-    pick_rec.known    = known[pick_qpn];
+    pick_rec = '0;
+    pick_rec.job = pick_job;
+    pick_rec.qpn = pick_qpn;
+    pick_rec.known = known[pick_qpn];
     pick_rec.check_nak = pick_nak;
-    pick_rec.is_rsp   = source.is_rd_rsp;
-    pick_rec.kind     = REC_SEQ;
-    pick_rec.psn      = source.psn;
+    pick_rec.is_rsp = source.is_rd_rsp;
+    pick_rec.kind = REC_SEQ;
+    pick_rec.psn = source.psn;
     pick_rec.syndrome = source.syndrome;
-    pick_rec.idx      = err_head.wqe_idx;
+    pick_rec.idx = err_head.wqe_idx;
     pick_rec.psn_plus = (take_rec || pick_nak) ? source.psn
         : ((take_append || take_extend || take_live) ? iss_head.last_psn : source.psn) + 1'b1;
     pick_rec.walk_psn = (take_rec || pick_nak) ? source.psn - 1'b1 : source.psn;
@@ -962,10 +962,10 @@ module lyr_rtx
   // Row stage
   // ===========================================================================
 
-  assign c_entry  = c_valid && (c_rec.job == JOB_APPEND || c_rec.job == JOB_EXTEND);
+  assign c_entry = c_valid && (c_rec.job == JOB_APPEND || c_rec.job == JOB_EXTEND);
   assign c_extend = c_valid && c_rec.job == JOB_EXTEND;
-  assign c_write  = c_entry || c_valid && (c_rec.job == JOB_LIVE || c_rec.job == JOB_CONFIG);
-  assign c_flush  = c_valid && c_rec.job == JOB_FLUSH;
+  assign c_write = c_entry || c_valid && (c_rec.job == JOB_LIVE || c_rec.job == JOB_CONFIG);
+  assign c_flush = c_valid && c_rec.job == JOB_FLUSH;
   assign c_bound  = c_valid && (c_rec.job == JOB_ACK || c_rec.job == JOB_REC
       || c_rec.job == JOB_FIRE);
 
@@ -1015,8 +1015,8 @@ module lyr_rtx
   // During a replay the window reaches at least to the horizon, and nothing at
   // or past the live PSN is acknowledged. A Read response there is dropped, and
   // an ACK or NAK is cut back to it.
-  assign b_replay_on = row_b.state == QPS_RTS && row_b.mode.run.replay;
-  assign b_clamp = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
+  assign b_replay_on     = row_b.state == QPS_RTS && row_b.mode.run.replay;
+  assign b_clamp         = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_valid <= 1'b0;
@@ -1095,7 +1095,7 @@ module lyr_rtx
       state <= ST_IDLE;
     end else begin
       unique case (state)
-        ST_IDLE: if (handoff) state <= ST_DECIDE;
+        ST_IDLE:    if (handoff) state <= ST_DECIDE;
         ST_DECIDE: begin
           if (job == JOB_FIRE) state <= ST_IDLE;
           else if (job == JOB_ACK && walk_skip) state <= handoff ? ST_DECIDE : ST_IDLE;
@@ -1407,7 +1407,7 @@ module lyr_rtx
       cmpl_in_ready, hold_held, head_entry.done, head_entry.last_psn, head_entry.head.first_psn,
       head_entry.head.slots, cfg_head.qpn, iss_head.qpn, c_iss.qpn, ack_head.qpn, err_head.qpn,
       fire_head, flush_q.slots, flush_q.qpn, row_q.max_rd, glb_cfg.enable, glb_cfg.src_mac,
-      glb_cfg.ttl, c_rec.walk_psn, b_rec.check_nak, take_other, source.qpn, source.bth_opcode};
+      glb_cfg.ttl, source.qpn, source.bth_opcode};
 
   // ===========================================================================
   // Assertions
@@ -1478,8 +1478,7 @@ module lyr_rtx
 
   // one record per QP in the pipeline, so no row read misses a write
   a_row_interlock :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_row |-> pick_match == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) take_row |-> pick_match == '0)
   else $error("lyr_rtx: QP %0d picked with a record of it in the pipeline", pick_qpn);
 
   a_alone :
@@ -1495,8 +1494,14 @@ module lyr_rtx
 
   a_pool_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {take_append, c_extend, walk_read, search_read, state == ST_HEAD,
-       state == ST_TRUNC && trunc_reopen}
+      {
+        take_append,
+        c_extend,
+        walk_read,
+        search_read,
+        state == ST_HEAD,
+        state == ST_TRUNC && trunc_reopen
+      }
   ))
   else $error("lyr_rtx: two pool accesses in one cycle");
 

@@ -43,20 +43,20 @@ module lyr_rtx_select
     output logic      fire_ready,
 
     // queue heads, popped by the engine
-    output logic       cfg_head_valid,
-    output rtx_cfg_t   cfg_head,
-    input  logic       cfg_pop,
-    output logic       iss_head_valid,
-    output issue_rec_t iss_head,
-    output logic       ack_head_valid,
-    output ack_rec_t   ack_head,
-    output ack_rec_t   ack_next,
-    input  logic [1:0] ack_pops,
-    input  logic       ack_cancel,
-    output rd_err_t    err_head,
-    input  logic       err_pop,
-    output tmr_fire_t  fire_head,
-    input  logic       fire_pop,
+    output logic             cfg_head_valid,
+    output rtx_cfg_t         cfg_head,
+    input  logic             cfg_pop,
+    output logic             iss_head_valid,
+    output issue_rec_t       iss_head,
+    output logic             ack_head_valid,
+    output ack_rec_t         ack_head,
+    output ack_rec_t         ack_next,
+    input  logic       [1:0] ack_pops,
+    input  logic             ack_cancel,
+    output rd_err_t          err_head,
+    input  logic             err_pop,
+    output tmr_fire_t        fire_head,
+    input  logic             fire_pop,
 
     // choice, one record per cycle
     input logic pick,
@@ -137,7 +137,7 @@ module lyr_rtx_select
   assign fire_ready = fire_in_ready && ready_en;
 
   // issue queue, searched by QP for the ACK record about to be picked
-  issue_rec_t                 iss_mem         [ISS_DEPTH];
+  issue_rec_t                 iss_mem    [ISS_DEPTH];
   logic       [ISS_PTR_W-1:0] iss_wr_ptr;
   logic       [ISS_PTR_W-1:0] iss_rd_ptr;
   logic       [ISS_CNT_W-1:0] iss_count;
@@ -174,7 +174,7 @@ module lyr_rtx_select
 
   // ACK queue. A record leaves at its completion, and the pick pointer runs
   // ahead of the head over the records already in the pipeline.
-  ack_rec_t                 ack_mem     [ACK_DEPTH];
+  ack_rec_t                 ack_mem        [ACK_DEPTH];
   logic     [ACK_PTR_W-1:0] ack_wr_ptr;
   logic     [ACK_PTR_W-1:0] ack_head_ptr;
   logic     [ACK_PTR_W-1:0] ack_pick_ptr;
@@ -355,9 +355,9 @@ module lyr_rtx_select
   assign iss_blocked = (iss_head.kind == ISS_MESSAGE || iss_read) && !entry_avail;
   assign rec_ready = hold_state == HOLD_HELD;
 
-  assign cfg_wait   = cfg_head_valid && !cfg_move;
-  assign rec_wait   = rec_ready && !(rec_nak && ack_stall);
-  assign fire_wait  = fire_head_valid && !fire_ack;
+  assign cfg_wait = cfg_head_valid && !cfg_move;
+  assign rec_wait = rec_ready && !(rec_nak && ack_stall);
+  assign fire_wait = fire_head_valid && !fire_ack;
   assign flush_wait = flush_rec_valid && cmpl_room;
 
   assign take_cfg = pick && room && cfg_wait && pipe_empty;
