@@ -274,6 +274,7 @@ module lyr_rtx
   logic                    c_extend;
   logic                    c_flush;
   logic                    c_bound;
+  logic                    c_known;
 
   // bound stage
   logic                    b_valid;
@@ -845,7 +846,7 @@ module lyr_rtx
       .job           (job),
       .finish_job    (fin_job),
       .rec_kind      (rec_kind),
-      .known_q       (c_rec.known),
+      .known_q       (c_known),
       .row_rdata     (row_rdata),
       .row_walk      (row_w),
       .row_q         (row_q),
@@ -932,7 +933,6 @@ module lyr_rtx
     pick_rec = '0;
     pick_rec.job = pick_job;
     pick_rec.qpn = pick_qpn;
-    pick_rec.known = known[pick_qpn];
     pick_rec.check_nak = pick_nak;
     pick_rec.is_rsp = source.is_rd_rsp;
     pick_rec.kind = REC_SEQ;
@@ -961,6 +961,9 @@ module lyr_rtx
   // ===========================================================================
   // Row stage
   // ===========================================================================
+
+  // the configured bit is looked up here, off the pick path
+  assign c_known = known[c_rec.qpn];
 
   assign c_entry = c_valid && (c_rec.job == JOB_APPEND || c_rec.job == JOB_EXTEND);
   assign c_extend = c_valid && c_rec.job == JOB_EXTEND;
@@ -1026,8 +1029,9 @@ module lyr_rtx
 
   always_ff @(posedge clk) begin
     if (c_bound) begin
-      b_rec <= c_rec;
-      row_b <= row_rdata;
+      b_rec       <= c_rec;
+      b_rec.known <= c_known;
+      row_b       <= row_rdata;
     end
   end
 
@@ -1262,7 +1266,7 @@ module lyr_rtx
 
   // A flush record completes its WQE only for a QP in error, with the cause
   // status for the cause WQE and FLUSHED for every other one.
-  assign flush_hit = c_rec.known && row_rdata.state == QPS_ERROR;
+  assign flush_hit = c_known && row_rdata.state == QPS_ERROR;
   assign flush_match = row_rdata.mode.fail.cause.valid
       && row_rdata.mode.fail.cause.wqe_idx == flush_q.wqe_idx;
   assign cmpl_push = retire && retire_done || c_flush && flush_hit;
@@ -1323,7 +1327,7 @@ module lyr_rtx
 
   // A context WRITE lifts the block of a QP left in error or in an RNR wait.
   assign config_unblock = c_write && c_rec.job == JOB_CONFIG && !cfg_head.modify
-      && list_was_empty && c_rec.known
+      && list_was_empty && c_known
       && (row_rdata.state == QPS_ERROR || row_rdata.retry.rnr_wait);
 
   // The row stage and the finish stage never report in one cycle.
@@ -1350,7 +1354,7 @@ module lyr_rtx
       .row_q           (row_q),
       .row_finish      (row_finish),
       .list_was_empty  (list_was_empty),
-      .known_q         (c_rec.known),
+      .known_q         (c_known),
       .rel_una         (rel_una),
       .discard         (discard),
       .fire_write      (fire_write),
@@ -1427,7 +1431,7 @@ module lyr_rtx
 
   a_append_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_valid && c_rec.job == JOB_APPEND && c_rec.known |-> c_iss.first_psn == row_rdata.nxt)
+      c_valid && c_rec.job == JOB_APPEND && c_known |-> c_iss.first_psn == row_rdata.nxt)
   else
     $error(
         "lyr_rtx: message of QP %0d starts at PSN %0h, expected %0h",
@@ -1438,13 +1442,13 @@ module lyr_rtx
 
   a_extend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_extend |-> c_rec.known && row_rdata.tail_entry.op == 2'(WQE_READ)
+      c_extend |-> c_known && row_rdata.tail_entry.op == 2'(WQE_READ)
           && row_rdata.tail_entry.wqe_idx == c_iss.wqe_idx && c_iss.first_psn == row_rdata.nxt)
   else $error("lyr_rtx: Read extension of QP %0d without an open Read", c_rec.qpn);
 
   a_known_append :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_valid && c_rec.job == JOB_APPEND |-> c_rec.known && row_rdata.state != QPS_ERROR)
+      c_valid && c_rec.job == JOB_APPEND |-> c_known && row_rdata.state != QPS_ERROR)
   else $error("lyr_rtx: issue record for QP %0d, unconfigured or in error", c_rec.qpn);
 
   a_cmpl_room :
