@@ -216,10 +216,10 @@ P picks at most one record per cycle, in this order of priority:
    SEARCH, CTX, TRUNC, APPLY, RELEASE).
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
 3. An issue record is picked when its QP is in no stage, C holds no record that takes a tracking entry
-   (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free when W is not in DECIDE with a walk to start,
-   the walk has no further entry to read (no link pointer to follow and none waiting), the walk's decision
-   register is empty (so F cannot start in the next cycle), and F is empty. An issue record that needs a
-   tracking entry also waits while none is free.
+   (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free
+   when W is not in DECIDE with a walk to start, the walk has no further entry to read (no link pointer to
+   follow and none waiting), the walk's decision register is empty (so F cannot start in the next cycle),
+   and F is empty. An issue record that needs a tracking entry also waits while none is free.
 4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
    queued, its QP is in no stage, B is empty, C holds no record bound for B, no completion waits on a full
    CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
@@ -234,9 +234,9 @@ Every pick also needs an empty scheduler message queue and room in the timer com
 The pipeline has no forwarding. A record is never picked while another record of its QP is in C, B, W or F,
 so every row read follows the row writes of all earlier records of its QP, and records of one QP are applied
 in pick order. A second ACK record of a QP therefore waits until F has written the first one's row, and
-enters DECIDE seven cycles after the first, against three for records of different QPs. One QP sends one packet per issue pipeline loop (about
-ten cycles), so its own ACK records do not arrive faster than that in steady state. The other hazards and the
-rules that cover them are listed in the following table.
+enters DECIDE seven cycles after the first, against three for records of different QPs. One QP sends one
+packet per issue pipeline loop (about ten cycles), so its own ACK records do not arrive faster than that in
+steady state. The other hazards and the rules that cover them are listed in the following table.
 
 +-----------------------------------------------+---------------------------------------------------------------+
 | Hazard                                        | Rule                                                          |
@@ -249,8 +249,8 @@ rules that cover them are listed in the following table.
 +-----------------------------------------------+---------------------------------------------------------------+
 | extend's pool write at C against a walk read  | the walk defers its read by one cycle                         |
 +-----------------------------------------------+---------------------------------------------------------------+
-| free-list pop at P, free head updated at C    | no issue record is picked while C holds one, and F does not   |
-|                                               | finish in P or C of an issue record                           |
+| free-list pop at P, free head updated at C    | no append or extend is picked while C holds one, and F never  |
+|                                               | finishes in the P or C cycle of an issue record (rule 3)      |
 +-----------------------------------------------+---------------------------------------------------------------+
 | walk result registers reused by the next walk | a walk starts only in a cycle in which F is empty or finishes |
 +-----------------------------------------------+---------------------------------------------------------------+
@@ -264,17 +264,17 @@ rules that cover them are listed in the following table.
 4.2.3 Records that stay queued
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The ACK queue holds eight records. An ACK record leaves it when it completes, not when it is picked. It completes at DECIDE when it
-is dropped or has nothing to acknowledge, at F when its row is written, or at the release of the hold that
-it caused. Up to two records complete in one cycle (one at F and one at DECIDE). P reads the queue through a
-second pointer that runs ahead of the head.
+The ACK queue holds eight records. An ACK record leaves it when it completes, not when it is picked. It
+completes at DECIDE when it is dropped or has nothing to acknowledge, at F when its row is written, or at the
+release of the hold that it caused. Up to two records complete in one cycle (one at F and one at DECIDE). P
+reads the queue through a second pointer that runs ahead of the head.
 
 A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
 missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both
 cases the records picked after it are cancelled from C and B and the pick pointer returns to the head, so
-they are picked again after the recovery. C and B change no state, so cancelling them has
-no other effect. A record in W is never cancelled: W takes the next record at a stop only when the walk saw
-no missing Read response, and never after a passing NAK.
+they are picked again after the recovery. C and B change no state, so cancelling them has no other effect.
+A record in W is never cancelled, because W takes the next record at a stop only when the walk saw no
+missing Read response, and never after a passing NAK.
 
 5. Memories
 ===========
