@@ -221,8 +221,8 @@ P picks at most one record per cycle, in this order of priority:
    follow and none waiting), the walk's decision register is empty (so F cannot start in the next cycle),
    and F is empty. An issue record that needs a tracking entry also waits while none is free.
 4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
-   queued, its QP is in no stage, B is empty, C holds no record bound for B, no completion waits on a full
-   CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
+   queued, no record of its QP is in C or B, B is empty, C holds no record bound for B, no completion waits
+   on a full CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
    entry, ACK records pass it whatever their QP, because only their retirements can free entries. A NAK with
    a code the block does not define is dropped at P, and only when no earlier ACK record is in a stage.
 
@@ -231,12 +231,15 @@ Every pick also needs an empty scheduler message queue and room in the timer com
 4.2.2 Hazards
 ^^^^^^^^^^^^^
 
-The pipeline has no forwarding. A record is never picked while another record of its QP is in C, B, W or F,
-so every row read follows the row writes of all earlier records of its QP, and records of one QP are applied
-in pick order. A second ACK record of a QP therefore waits until F has written the first one's row, and
-enters DECIDE seven cycles after the first, against three for records of different QPs. One QP sends one
-packet per issue pipeline loop (about ten cycles), so its own ACK records do not arrive faster than that in
-steady state. The other hazards and the rules that cover them are listed in the following table.
+An issue record is never picked while another record of its QP is in C, B, W or F. An ACK record is not
+picked while a record of its QP is in C or B, but it may follow one in W or F, because F forwards the row that
+it writes. When F writes the row of the QP whose record waits in B, the written row replaces the copy in B,
+and B computes its window again from it. When F writes the row in the cycle in which the younger record reads
+it, the read returns the old row, so C takes the written row instead, which F keeps for one cycle. F does not
+finish while a record of its QP is in C, and a record in B does not enter W while a record of its QP is in W
+or F. Records of one QP are therefore applied in pick order, and a second ACK record of a QP enters DECIDE
+five cycles after the first, against three for records of different QPs. The other hazards and the rules
+that cover them are listed in the following table.
 
 +-----------------------------------------------+---------------------------------------------------------------+
 | Hazard                                        | Rule                                                          |
@@ -253,6 +256,12 @@ steady state. The other hazards and the rules that cover them are listed in the 
 |                                               | finishes in the P or C cycle of an issue record (rule 3)      |
 +-----------------------------------------------+---------------------------------------------------------------+
 | walk result registers reused by the next walk | a walk starts only in a cycle in which F is empty or finishes |
++-----------------------------------------------+---------------------------------------------------------------+
+| row of a QP written by F after the next       | the written row replaces the copy in B, or the read data in C |
+| record of the QP read it                      | when the read was in F's cycle, and F waits while that record |
+|                                               | is in C                                                       |
++-----------------------------------------------+---------------------------------------------------------------+
+| record passing the older one of its QP        | a record in B waits while a record of its QP is in W or F     |
 +-----------------------------------------------+---------------------------------------------------------------+
 | C cannot hold its record (the row is read     | a record bound for B is picked only when B is empty and C     |
 | data)                                         | holds no record bound for B                                   |

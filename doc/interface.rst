@@ -951,7 +951,7 @@ The retransmit unit queues up to eight ACK and READ_RSP records, counting the on
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
 messages (n at least one) occupies the retirement walk for n + 2 cycles, and a record of another QP follows
 it at once, so records of different QPs that each retire one message are taken one every 3 cycles. A record
-of the same QP as the one before it waits until that one's row is written, and starts 7 cycles after it. A
+of the same QP as the one before it takes that one's row as it is written, and starts 5 cycles after it. A
 record that acknowledges nothing new, or is dropped, takes one cycle. Issue records go first, and no ACK
 record starts while a configuration, a recovery, an RNR expiry or a flush record waits for the unit.
 

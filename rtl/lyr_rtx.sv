@@ -288,6 +288,10 @@ module lyr_rtx
   logic       [ PSN_W-1:0] b_rel_horizon;
   logic                    b_replay_on;
   logic                    b_clamp;
+  logic                    b_forward;
+  logic                    c_forward;
+  logic                    fin_done;
+  logic                    b_wait;
 
   // walk stage
   state_e                  state;
@@ -901,6 +905,9 @@ module lyr_rtx
   logic [3:0] pick_match;
   logic [QPN_W-1:0] flight_qpn[4];
 
+  // stages whose record may still write the row before a new record reads it
+  localparam logic [3:0] FLIGHT_ROW_READ = 4'b1100;
+
   assign flight_valid  = {c_valid, b_valid, state != ST_IDLE, fin_valid};
   assign flight_qpn[0] = fin_key;
   assign flight_qpn[1] = row_key;
@@ -916,8 +923,10 @@ module lyr_rtx
   // An issue record is picked only where its port uses and its row write
   // cannot meet the walk's reads or the finish stage. The test uses registers
   // only, so the walk's stop decision stays off the pick path.
+  // An ACK record may follow one of its QP that is in the walk or finish
+  // stage, because the finish stage forwards its row to the younger record.
   assign iss_clash = iss_match != '0;
-  assign ack_clash = ack_match != '0;
+  assign ack_clash = (ack_match & FLIGHT_ROW_READ) != '0;
   assign back_quiet = !(state == ST_DECIDE && !walk_skip) && !walk_more && !walk_deciding
       && !fin_valid;
   assign iss_free = back_quiet && !c_entry && !iss_clash;
@@ -1027,11 +1036,21 @@ module lyr_rtx
     else if (handoff || ack_cancel && b_rec.job == JOB_ACK) b_valid <= 1'b0;
   end
 
+  // The finish stage writes the row of the QP waiting here, so its new row is
+  // taken over. It waits while that record is still in the row stage.
+  assign b_forward = b_valid && finish_go && fin_key == b_rec.qpn;
+
+  // A record read its row in the cycle in which the finish stage wrote it, so
+  // it takes the written row, which the finish stage keeps for a cycle.
+  assign c_forward = fin_done && fin_key == c_rec.qpn;
+
   always_ff @(posedge clk) begin
     if (c_bound) begin
       b_rec       <= c_rec;
       b_rec.known <= c_known;
-      row_b       <= row_rdata;
+      row_b       <= c_forward ? row_q : row_rdata;
+    end else if (b_forward) begin
+      row_b <= row_finish;
     end
   end
 
@@ -1091,7 +1110,9 @@ module lyr_rtx
   // missing Read response, which may keep the record queued.
   assign w_accept = state == ST_IDLE && !(fin_valid && walk_implied) || decide_done
       || w_stop && job == JOB_ACK && !walk_implied && !implied;
-  assign handoff = b_valid && w_accept;
+  // a record of the QP in the walk or finish stage waits for the forwarded row
+  assign b_wait = fin_valid && fin_key == b_rec.qpn || state != ST_IDLE && row_key == b_rec.qpn;
+  assign handoff = b_valid && w_accept && !b_wait;
   assign enter_ack = handoff && b_rec.job == JOB_ACK;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1188,11 +1209,17 @@ module lyr_rtx
   // The finish stage waits for room for its gate message and timer command.
   // Nothing else writes a row or a link in its cycle, because no issue record
   // is picked while it is full or about to fill.
-  assign finish_go = fin_valid && block_count == '0 && tmr_in_ready;
+  assign finish_go = fin_valid && block_count == '0 && tmr_in_ready
+      && !(c_bound && c_rec.qpn == fin_key);
 
   assign implied_set = finish_go && fin_job == JOB_ACK && walk_implied
       && !row_finish.mode.run.ignore;
   assign ack_cancel = nak_pass || implied_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fin_done <= 1'b0;
+    else fin_done <= finish_go;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1216,7 +1243,7 @@ module lyr_rtx
       fin_rel_horizon <= rel_horizon;
     end
     if (w_stop || decide_rec) row_q <= row_w;
-    else if (finish_go && fin_job == JOB_REC) row_q <= row_finish;
+    else if (finish_go) row_q <= row_finish;
     if (state == ST_TRUNC) horizon_q <= horizon_new;
   end
 
@@ -1482,7 +1509,8 @@ module lyr_rtx
 
   // one record per QP in the pipeline, so no row read misses a write
   a_row_interlock :
-  assert property (@(posedge clk) disable iff (!rst_n) take_row |-> pick_match == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_row |-> (pick_match & (take_ack ? FLIGHT_ROW_READ : 4'b1111)) == '0)
   else $error("lyr_rtx: QP %0d picked with a record of it in the pipeline", pick_qpn);
 
   a_alone :
@@ -1540,11 +1568,15 @@ module lyr_rtx
           && !(c_bound && c_rec.job != JOB_ACK))
   else $error("lyr_rtx: cancel met a record that is not an acknowledgement");
 
+  a_enter_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_ack |-> !ack_cancel)
+  else $error("lyr_rtx: ACK record of QP %0d cancelled as it entered the walk", b_rec.qpn);
+
   // records of one QP reach the walk in pick order, after the last one's finish
   a_qp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handoff |-> !(fin_valid && !finish_go && fin_key == b_rec.qpn)
-          && !(enter_ack && fin_valid && fin_key == b_rec.qpn))
+      handoff |-> !(fin_valid && fin_key == b_rec.qpn)
+          && !(state != ST_IDLE && row_key == b_rec.qpn))
   else $error("lyr_rtx: record of QP %0d passed its predecessor", b_rec.qpn);
 `endif
 

@@ -2426,9 +2426,9 @@ async def test_replay_rules(dut):
 # -----------------------------------------------------------------------------
 
 # A record that retires one message takes three cycles in the walk stage, and the
-# next record of the same QP enters seven cycles after it.
+# next record of the same QP enters five cycles after it, with the row forwarded.
 WALK_CYCLES = 3
-SAME_QP_CYCLES = 7
+SAME_QP_CYCLES = 5
 
 
 def check_entry_rate(bench, start):
@@ -2468,11 +2468,14 @@ async def test_back_to_back_same_qp(dut):
     firsts = await post_sends(bench, [requester], 10)
 
     start = len(bench.ack_entries)
+    forwards = []
+    bench.on_cycle = lambda: forwards.append(bench.cycle) if int(dut.b_forward.value) else None
     for index in range(10):
         bench.ack.queue.append({"qpn": 5, "psn": psn_add(firsts[5], index)})
     await bench.drain(2000)
     check_all_completed(bench, [requester])
     gaps = check_entry_rate(bench, start)
+    assert forwards, "no row forwarded into the bound stage"
     dut._log.info("same-QP ACK records entered the walk stage %s cycles apart", gaps)
     assert bench.model.drops == 0 and bench.model.in_use == 0
 
@@ -2489,12 +2492,18 @@ async def test_back_to_back_alternating(dut):
     firsts = await post_sends(bench, requesters[:2], 8)
 
     start = len(bench.ack_entries)
+    forwards = []
+    bench.on_cycle = lambda: forwards.append(bench.cycle) if (
+        int(dut.c_forward.value) and int(dut.c_bound.value)) else None
     for index in range(8):
         for qpn in (7, 8):
             bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
     await bench.drain(2000)
+    bench.on_cycle = None
     gaps = check_entry_rate(bench, start)
     dut._log.info("two QPs: ACK records entered the walk stage %s cycles apart", gaps)
+    assert max(gaps) <= WALK_CYCLES, f"two QPs in turn took {gaps}"
+    assert forwards, "no row forwarded into the row stage"
 
     start = len(bench.ack_entries)
     for requester in requesters:
