@@ -899,15 +899,17 @@ module lyr_rtx
   // Pick stage
   // ===========================================================================
 
-  logic [3:0] flight_valid;
-  logic [3:0] iss_match;
-  logic [3:0] ack_match;
-  logic [3:0] pick_match;
-  logic [QPN_W-1:0] flight_qpn[4];
-
-  // stages whose record may still write the row before a new record reads it
+  // stages whose record may still write the row after a new record reads it
   localparam logic [3:0] FLIGHT_ROW_READ = 4'b1100;
 
+  logic     [      3:0] flight_valid;
+  logic     [      3:0] iss_match;
+  logic     [      3:0] ack_match;
+  logic     [      3:0] pick_match;
+  logic     [QPN_W-1:0] flight_qpn   [4];
+  ack_rec_t             source;
+
+  // records in flight in C, B, W and F
   assign flight_valid  = {c_valid, b_valid, state != ST_IDLE, fin_valid};
   assign flight_qpn[0] = fin_key;
   assign flight_qpn[1] = row_key;
@@ -923,20 +925,19 @@ module lyr_rtx
   // An issue record is picked only where its port uses and its row write
   // cannot meet the walk's reads or the finish stage. The test uses registers
   // only, so the walk's stop decision stays off the pick path.
-  // An ACK record may follow one of its QP that is in the walk or finish
-  // stage, because the finish stage forwards its row to the younger record.
   assign iss_clash = iss_match != '0;
-  assign ack_clash = (ack_match & FLIGHT_ROW_READ) != '0;
   assign back_quiet = !(state == ST_DECIDE && !walk_skip) && !walk_more && !walk_deciding
       && !fin_valid;
   assign iss_free = back_quiet && !c_entry && !iss_clash;
+
+  // An ACK record may follow one of its QP that is in the walk or finish
+  // stage, because the finish stage forwards its row to the younger record.
+  assign ack_clash = (ack_match & FLIGHT_ROW_READ) != '0;
   assign ack_free_lane = !b_valid && !c_bound && !ack_clash;
 
-  ack_rec_t source;
-
+  // record fields
   assign pick_nak = take_ack && !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
-
-  assign source   = take_ack ? ack_next : ack_head;
+  assign source = take_ack ? ack_next : ack_head;
 
   always_comb begin
     pick_rec = '0;
