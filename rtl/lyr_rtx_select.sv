@@ -136,6 +136,11 @@ module lyr_rtx_select
   assign rd_err_ready = err_in_ready && ready_en;
   assign fire_ready = fire_in_ready && ready_en;
 
+  // the queue pointers wrap by overflow
+  if ((ISS_DEPTH & (ISS_DEPTH - 1)) != 0 || (ACK_DEPTH & (ACK_DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("lyr_rtx_select: issue and ACK queue depths must be powers of two");
+  end
+
   // issue queue, searched by QP for the ACK record about to be picked
   issue_rec_t                 iss_mem    [ISS_DEPTH];
   logic       [ISS_PTR_W-1:0] iss_wr_ptr;
