@@ -66,6 +66,7 @@ class RecordPort:
         self.refused_cycles = 0
         self.listeners = []
         self.offered = None
+        self.holding = False
         self._task = None
         dut.s_axis_rec_tvalid.value = 0
         dut.s_axis_rec_tdata.value = 0
@@ -78,6 +79,21 @@ class RecordPort:
 
     def idle(self):
         return not self.queue and self.offered is None
+
+    def hold(self):
+        """Keep queuing records without offering them, after the one already offered."""
+        self.holding = True
+
+    def release(self, arrange=None):
+        """Offer the queued records back to back. arrange takes the queued records and returns
+        them in the order to offer. It may leave out records that no one waits for, and may add
+        new Record objects."""
+        if arrange is not None:
+            pending = {id(p.record): p for p in self.queue}
+            order = arrange([p.record for p in self.queue])
+            self.queue = deque(pending.pop(id(record), None) or PendingRecord(record) for record in order)
+        self.holding = False
+        self.wake.set()
 
     def forget(self, qpn):
         """Drop the ACK and READ_RSP records of the QP that are still waiting to be offered."""
@@ -94,6 +110,7 @@ class RecordPort:
         self.dut.s_axis_rec_tvalid.value = 0
         self.queue.clear()
         self.offered = None
+        self.holding = False
 
     async def _run(self):
         dut = self.dut
@@ -101,7 +118,7 @@ class RecordPort:
         current = None
         while True:
             if current is None:
-                if not self.queue:
+                if not self.queue or self.holding:
                     dut.s_axis_rec_tvalid.value = 0
                     self.wake.clear()
                     await self.wake.wait()
