@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from . import layouts as L
-from .model import REQUEST_OPCODES, RESPONSE_OPCODES, psn_diff
+from .model import REQUEST_OPCODES, psn_diff
 
 BUILD_STREAM = "build"
 
@@ -46,14 +46,12 @@ def interleave(records, rng):
 
 def alternate(records):
     """Round robin over the streams in order of first appearance."""
-    streams = [list(stream) for stream in split_streams(records).values()]
+    streams = list(split_streams(records).values())
     merged = []
-    position = 0
-    while any(streams):
+    for position in range(max((len(stream) for stream in streams), default=0)):
         for stream in streams:
             if position < len(stream):
                 merged.append(stream[position])
-        position += 1
     return merged
 
 
@@ -215,10 +213,25 @@ COUNTER_REGISTERS = {
 }
 
 
+def track_uncounted_drops(env):
+    """Count the records that the model drops without counting. Section 10.4 counts a NAK copy
+    dropped by the copy rule, and a READ_RSP at or past the live PSN during a replay, as window
+    drops, and the model returns those outcomes without a count."""
+    env.window_drops = 0
+    apply = env.model.on_record
+
+    def on_record(record, cycle=None):
+        action = apply(record, cycle)
+        if action in ("copy", "drop_live"):
+            env.window_drops += 1
+        return action
+
+    env.model.on_record = on_record
+
+
 def model_counts(env):
-    """The model's counters. A NAK copy that the copy rule drops is a window drop too."""
     counts = dict(env.model.counts)
-    counts["ack_drop_window"] += sum(len(qp.copies) for qp in env.model.qps.values())
+    counts["ack_drop_window"] += getattr(env, "window_drops", 0)
     return counts
 
 
@@ -253,10 +266,6 @@ def requests_between(env, start, end):
     """Request frames that started leaving in the cycles after start and before end."""
     return sum(1 for cycle, _, _, opcode, _, _ in env.frame_log
                if opcode in REQUEST_OPCODES and start < cycle < end)
-
-
-def response_starts(env):
-    return [cycle for cycle, _, _, opcode, _, _ in env.frame_log if opcode in RESPONSE_OPCODES]
 
 
 def psn_offsets(env, qpn):
