@@ -55,13 +55,19 @@ def alternate(records):
     return merged
 
 
+def grouped(records):
+    """Each stream whole, one after the other, so records of one QP arrive back to back."""
+    return [record for stream in split_streams(records).values() for record in stream]
+
+
 def is_plain_ack(record):
     return record.rtype == L.REC_ACK and record.syndrome >> 5 == 0
 
 
-def mangle(records, rng, coalesce=0.0, duplicate=0.0, swap=0.0):
+def mangle(records, rng, coalesce=0.0, duplicate=0.0, swap=0.0, stats=None):
     """Per QP, drop ACKs that a later ACK of the burst covers, swap neighbouring ACKs and repeat
     ACKs and NAKs, then merge the streams at random. READ_RSP records keep their order."""
+    stats = {} if stats is None else stats
     edited = []
     for key, stream in split_streams(records).items():
         if key == BUILD_STREAM:
@@ -73,18 +79,21 @@ def mangle(records, rng, coalesce=0.0, duplicate=0.0, swap=0.0):
         for position, record in enumerate(stream):
             covered = any(is_plain_ack(later) for later in stream[position + 1:])
             if is_plain_ack(record) and covered and rng.random() < coalesce:
+                stats["coalesced"] = stats.get("coalesced", 0) + 1
                 continue
             kept.append(record)
 
         for position in range(len(kept) - 1):
             if is_plain_ack(kept[position]) and is_plain_ack(kept[position + 1]) and rng.random() < swap:
                 kept[position], kept[position + 1] = kept[position + 1], kept[position]
+                stats["swapped"] = stats.get("swapped", 0) + 1
 
         # a copy follows its original at once, so a NAK copy never meets its own restart
         for record in kept:
             edited.append(record)
             if record.rtype == L.REC_ACK and rng.random() < duplicate:
                 edited.append(replace(record))
+                stats["repeated"] = stats.get("repeated", 0) + 1
     return interleave(edited, rng)
 
 
@@ -99,6 +108,7 @@ class Bursts:
         self.count = 0
         self.records = 0
         self.largest = 0
+        self.stats = {}
         self._task = None
 
     def start(self):
@@ -111,7 +121,7 @@ class Bursts:
         self.env.records.release()
 
     def _arrange(self, records):
-        arranged = mangle(records, self.rng, **self.mangling)
+        arranged = mangle(records, self.rng, stats=self.stats, **self.mangling)
         self.count += 1
         self.records += len(arranged)
         self.largest = max(self.largest, len(arranged))
@@ -124,7 +134,7 @@ class Bursts:
             await ClockCycles(self.env.dut.clk, self.rng.randrange(*self.spell))
             port.release(self._arrange)
             while not port.idle():
-                await ClockCycles(self.env.dut.clk, 1)
+                await ClockCycles(self.env.dut.clk, 4)
 
 
 # -----------------------------------------------------------------------------

@@ -12,7 +12,16 @@ from tb import layouts as L
 from tb.env import Env, full_size
 from tb.host import ReadTiming
 from tb.layouts import Record
-from tb.model import OP_READ_REQUEST, REQUEST_OPCODES, RESPONSE_OPCODES, psn_add, rnr_delay_ticks
+from tb.model import (
+    OP_READ_REQUEST,
+    OP_READ_RSP_FIRST,
+    OP_READ_RSP_MIDDLE,
+    OP_READ_RSP_ONLY,
+    REQUEST_OPCODES,
+    RESPONSE_OPCODES,
+    psn_add,
+    rnr_delay_ticks,
+)
 from tb.records import (
     Bursts,
     RequestLoss,
@@ -20,6 +29,7 @@ from tb.records import (
     check_counters,
     check_restarts,
     gather,
+    grouped,
     interleave,
     offer_gaps,
     offer_together,
@@ -176,8 +186,8 @@ async def test_same_qp_ack_burst(dut):
 @cocotb.test()
 @cocotb.parametrize(qp_count=[2, 3, 16])
 async def test_qp_order_bursts(dut, qp_count):
-    """ACK records of several QPs back to back, first in strict alternation, then in a random order
-    that keeps each QP's own order."""
+    """ACK records of several QPs back to back, in strict alternation, grouped by QP, and in a random
+    order that keeps each QP's own order."""
     env = await burst_env(dut, 1110 + qp_count)
     qpns = [(5 + 67 * k) % L.NUM_QP for k in range(qp_count)]
     for qpn in qpns:
@@ -185,7 +195,8 @@ async def test_qp_order_bursts(dut, qp_count):
     await env.mark_setup_done()
     per_qp = max(6, 96 // qp_count) * (2 if full_size() else 1)
 
-    for label, arrange in (("alternating", alternate), ("random", lambda r: interleave(r, env.rng))):
+    arrangements = (("alternating", alternate), ("grouped", grouped), ("random", lambda r: interleave(r, env.rng)))
+    for label, arrange in arrangements:
         work = [(qpn, small_wqe(env)) for _ in range(per_qp) for qpn in qpns]
         released, _ = await held_burst(env, work, arrange)
         log_rate(env, f"{qp_count} QPs {label}", released)
@@ -236,13 +247,14 @@ async def test_nak_then_copy(dut):
 
 @cocotb.test()
 async def test_stale_acks(dut):
-    """ACK at +4, then ACKs at +1, +4 and +0, all below the oldest unacknowledged PSN."""
+    """ACK at +4, then ACKs at +1, +4 and +0, all below the oldest unacknowledged PSN, then an ACK
+    at +6 right behind them."""
     env, qpn, base, indices = await one_qp(dut, 1123)
-    await offer_together(env, [ack(qpn, psn_add(base, offset)) for offset in (4, 1, 4, 0)])
-    await env.wait_for(lambda: env.qps[qpn].completed == 5, "five completions")
+    await offer_together(env, [ack(qpn, psn_add(base, offset)) for offset in (4, 1, 4, 0, 6)])
+    await env.wait_for(lambda: env.qps[qpn].completed == 7, "seven completions")
     await ClockCycles(dut.clk, 300)
-    if env.qps[qpn].completed != 5:
-        env.checker.fault(f"{env.qps[qpn].completed} completions after the stale ACKs, expected 5")
+    if env.qps[qpn].completed != 7:
+        env.checker.fault(f"{env.qps[qpn].completed} completions after the ACK at +6, expected 7")
     await env.send_record(qpn, psn_add(base, 7))
     await env.wait_done(budget=20000)
 
@@ -306,6 +318,50 @@ async def test_rnr_after_ack(dut):
     await env.finish("rnr_after_ack")
 
 
+@cocotb.test()
+async def test_swapped_responses(dut):
+    """A Send at +0, a Read of three responses at +1 and three Sends. The second response arrives
+    just before the first, an implied sequence error at +1 that starts a replay, and the first is
+    then past the live PSN. An ACK at +6 during the replay, before the reissued Read is answered,
+    is ignored without a count."""
+    env = await burst_env(dut, 1127)
+    qpn = 67
+    await env.add_qp(qpn, pmtu=1)
+    await env.mark_setup_done()
+    env.peer.faults.dead.add(qpn)
+    base = env.qps[qpn].config.psn
+    indices = [await env.post(qpn, env.send_wqe(100), ring=False)]
+    indices.append(await env.post(qpn, env.read_wqe(3 * 256), ring=False))
+    indices += [await env.post(qpn, env.send_wqe(env.rng.randrange(1, 200)), ring=False) for _ in range(3)]
+    await env.doorbell(qpn)
+    await wait_requests(env, qpn, 5)
+
+    def response(offset, opcode, syndrome=L.SYN_ACK):
+        return Record(L.REC_READ_RSP, qpn=qpn, psn=psn_add(base, offset), syndrome=syndrome, bth_opcode=opcode)
+
+    await offer_together(env, [ack(qpn, base), response(2, OP_READ_RSP_MIDDLE, 0), response(1, OP_READ_RSP_FIRST)])
+    await wait_sent(env, qpn, psn_add(base, 1), times=2)
+    await ClockCycles(dut.clk, 100)
+    await env.send_record(qpn, psn_add(base, 6))
+    await ClockCycles(dut.clk, 100)
+    seen = await env.read(L.REG_CNT_ACK_DROP_WINDOW)
+    if seen != 1:
+        env.checker.fault(f"CNT_ACK_DROP_WINDOW reads {seen} after the ACK during the replay, expected 1")
+
+    # the replay reissues the Read one response at a time
+    for offset in (1, 2, 3):
+        await wait_sent(env, qpn, psn_add(base, offset), times=2 if offset == 1 else 1)
+        await env.send_record(qpn, psn_add(base, offset), rtype=L.REC_READ_RSP, bth_opcode=OP_READ_RSP_ONLY)
+    await wait_sent(env, qpn, psn_add(base, 6), times=2)
+    await env.send_record(qpn, psn_add(base, 6))
+    await env.wait_done(budget=20000)
+
+    check_wire(env, qpn, [0, 1, 4, 5, 6, 1, 2, 3, 4, 5, 6])
+    check_all_success(env, qpn, indices)
+    await check_counters(env, {"nak_seq": 1, "ack_drop_window": 1, "retx": 6})
+    await env.finish("swapped_responses")
+
+
 # -----------------------------------------------------------------------------
 # Read responses
 # -----------------------------------------------------------------------------
@@ -314,7 +370,7 @@ async def test_rnr_after_ack(dut):
 @cocotb.test()
 async def test_read_response_bursts(dut):
     """READ_RSP records of multi-packet Reads back to back with ACKs of the same QPs and of QPs
-    sending Sends and Writes, in alternation and in random order."""
+    sending Sends and Writes, in alternation, grouped by QP and in random order."""
     env = await burst_env(dut, 1131, timing=ReadTiming(latency=40, jitter=40, reorder="random"))
     readers = [20, 21]
     senders = [22, 23, 24]
@@ -325,7 +381,8 @@ async def test_read_response_bursts(dut):
     await env.mark_setup_done()
     rounds = 4 if full_size() else 2
 
-    for label, arrange in (("alternating", alternate), ("random", lambda r: interleave(r, env.rng))):
+    arrangements = (("alternating", alternate), ("grouped", grouped), ("random", lambda r: interleave(r, env.rng)))
+    for label, arrange in arrangements:
         for _ in range(rounds):
             work = []
             for _ in range(3):
@@ -489,16 +546,18 @@ async def test_random_record_stream(dut, seed):
     )
     env = await burst_env(dut, seed, mac=rng.choice(["ready", "random"]), timing=timing,
                           peer_delay=rng.randrange(10, 120), coalesce=rng.choice([1, 2, 4]))
-    loss = RequestLoss(env, 0.03, random.Random(seed))
-    qp_count = 24 if full_size() else 8
+    loss = RequestLoss(env, 0.04, random.Random(seed))
+    qp_count = 32 if full_size() else 12
     qpns = env.rng.sample(range(L.NUM_QP), qp_count)
     for qpn in qpns:
         await env.add_qp(qpn, pmtu=env.rng.randrange(1, 4), ring_log_size=7)
     await env.mark_setup_done()
 
-    bursts = Bursts(env, random.Random(seed + 1), spell=(40, 500), coalesce=0.3, duplicate=0.1, swap=0.1)
+    # READ_RSP records keep their order here. A reordered response starts a replay, during which
+    # the window drops depend on check-in timing that the ports do not show.
+    bursts = Bursts(env, random.Random(seed + 1), spell=(100, 900), coalesce=0.3, duplicate=0.1, swap=0.1)
     bursts.start()
-    per_qp = 30 if full_size() else 12
+    per_qp = 30 if full_size() else 14
     for _ in range(per_qp):
         for qpn in qpns:
             await env.post(qpn, random_wqe(env, env.qps[qpn].config.mtu), ring=False)
@@ -510,8 +569,8 @@ async def test_random_record_stream(dut, seed):
     bursts.stop()
     await env.wait_quiet()
 
-    env.log.info("seed %d: %d requests lost, %d bursts of %d records, largest %d", seed, loss.lost,
-                 bursts.count, bursts.records, bursts.largest)
+    env.log.info("seed %d: %d requests lost, %d bursts of %d records, largest %d, edits %s", seed, loss.lost,
+                 bursts.count, bursts.records, bursts.largest, bursts.stats)
     check_restarts(env)
     await check_counters(env)
     await env.finish(f"random_record_stream_{seed}")
