@@ -26,8 +26,8 @@ PSN_TOP = 1 << 24
 
 async def check_recovery(env):
     """Every accepted rewind was answered by a restart at its PSN, and the counters agree with the model."""
-    naks = 0
     discarded = 0
+    raced = []
     for qpn, qp in env.model.qps.items():
         if qp.rewind_psn is not None and qp.state == L.QPS_RTS:
             env.checker.fault(f"QP {qpn}: rewind to 0x{qp.rewind_psn:06x} accepted, no request restarted there")
@@ -37,21 +37,24 @@ async def check_recovery(env):
             env.checker.fault(
                 f"QP {qpn}: rewinds to {[hex(p) for p in rewound]}, restarts at {[hex(p) for p in restarted]}"
             )
-        naks += len(qp.nak_psns)
         discarded += sum(count for _, count in qp.restarts)
 
-        # a rewind taken before an error move counts its PSNs though nothing is resent
+        # A NAK accepted before a MODIFY to ERROR of its QP may act before the error move, and
+        # then its rewind counts in CNT_RETX though nothing is sent again, or after it, and then
+        # it is dropped for the QP's state and counts neither as a NAK nor in CNT_RETX.
         if qp.rewind_psn is not None and qp.state != L.QPS_RTS:
-            discarded += psn_diff(qp.next_psn, qp.rewind_psn)
+            raced.append((int(qp.rewind_kind in ("seq", "implied")), psn_diff(qp.next_psn, qp.rewind_psn)))
         for psn, count in qp.restarts:
             env.log.info("QP %d restarted at 0x%06x, %d PSNs discarded", qpn, psn, count)
-    seen_naks = await env.read(REG_CNT_NAK_SEQ)
-    seen_retx = await env.read(REG_CNT_RETX)
     naks = env.model.counts["nak_seq"]
-    if seen_naks != naks:
-        env.checker.fault(f"CNT_NAK_SEQ reads {seen_naks}, {naks} sequence error NAKs were accepted")
-    if seen_retx != discarded:
-        env.checker.fault(f"CNT_RETX reads {seen_retx}, the rewinds discarded {discarded} PSNs")
+    allowed = {(naks, discarded)}
+    for nak, count in raced:
+        allowed = {(seen_naks, retx + count) for seen_naks, retx in allowed} | \
+                  {(seen_naks - nak, retx) for seen_naks, retx in allowed}
+    seen = (await env.read(REG_CNT_NAK_SEQ), await env.read(REG_CNT_RETX))
+    if seen not in allowed:
+        wanted = " or ".join(f"{a} and {b}" for a, b in sorted(allowed))
+        env.checker.fault(f"CNT_NAK_SEQ and CNT_RETX read {seen[0]} and {seen[1]}, expected {wanted}")
     return naks, discarded
 
 
