@@ -20,6 +20,7 @@ from tb.model import (
     REQUEST_OPCODES,
     RESPONSE_OPCODES,
     psn_add,
+    psn_diff,
     rnr_delay_ticks,
 )
 from tb.records import (
@@ -78,11 +79,22 @@ async def held_burst(env, work, arrange=None, budget=60000):
     for qpn in dict.fromkeys(qpn for qpn, _ in work):
         await env.wait_for(lambda: not env.model.pending(qpn), f"QP {qpn} sent everything", budget=budget)
     gathered = await gather(env, 1)
+    await check_credits(env, L.PSN_CREDITS - unacknowledged(env), "before the burst")
     port.release(arrange)
     released = list(port.queue)
     for entry in released:
         await env.accepted(entry, budget)
     return released, gathered
+
+
+def unacknowledged(env):
+    return sum(psn_diff(qp.next_psn, qp.una) for qp in env.model.qps.values())
+
+
+async def settle(env, budget=60000):
+    """Wait for every completion, then every credit must be back."""
+    await env.wait_done(budget=budget)
+    await check_credits(env, L.PSN_CREDITS, "after the burst")
 
 
 def log_rate(env, label, released):
@@ -167,12 +179,12 @@ async def test_same_qp_ack_burst(dut):
     for entry in released:
         await env.accepted(entry)
     log_rate(env, "one-packet Sends", released)
-    await env.wait_done(budget=40000)
+    await settle(env)
 
     work = [(qpn, env.write_wqe(env.rng.randrange(1, 5 * 256), pieces=2)) for _ in range(count // 4)]
     released, _ = await held_burst(env, work)
     log_rate(env, "Writes of one to five packets", released)
-    await env.wait_done(budget=40000)
+    await settle(env)
 
     await check_counters(env, {"ack_drop_window": 0, "nak_seq": 0, "retx": 0})
     await env.finish("same_qp_ack_burst")
@@ -200,7 +212,7 @@ async def test_qp_order_bursts(dut, qp_count):
         work = [(qpn, small_wqe(env)) for _ in range(per_qp) for qpn in qpns]
         released, _ = await held_burst(env, work, arrange)
         log_rate(env, f"{qp_count} QPs {label}", released)
-        await env.wait_done(budget=60000)
+        await settle(env)
 
     await check_counters(env, {"ack_drop_window": 0, "nak_seq": 0, "retx": 0})
     await env.finish(f"qp_order_bursts_{qp_count}")
@@ -394,7 +406,7 @@ async def test_read_response_bursts(dut):
                     work.append((qpn, small_wqe(env)))
             released, _ = await held_burst(env, work, arrange)
             log_rate(env, f"Read responses {label}", released)
-            await env.wait_done(budget=60000)
+            await settle(env)
 
     await check_counters(env, {"ack_drop_window": 0, "nak_seq": 0, "retx": 0})
     await env.finish("read_response_bursts")
