@@ -44,6 +44,7 @@ async def check_recovery(env):
         # it is dropped for the QP's state and counts neither as a NAK nor in CNT_RETX.
         if qp.rewind_psn is not None and qp.state != L.QPS_RTS:
             raced.append((int(qp.rewind_kind in ("seq", "implied")), psn_diff(qp.next_psn, qp.rewind_psn)))
+            env.log.info("QP %d: rewind to 0x%06x still pending at its error move", qpn, qp.rewind_psn)
         for psn, count in qp.restarts:
             env.log.info("QP %d restarted at 0x%06x, %d PSNs discarded", qpn, psn, count)
     naks = env.model.counts["nak_seq"]
