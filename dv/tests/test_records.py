@@ -453,7 +453,7 @@ async def test_nak_inside_read_burst(dut):
     if psns != [read_psn, nak_psn]:
         env.checker.fault(f"QP {naked}: Read requests at {[hex(p) for p in psns]}, "
                           f"expected 0x{read_psn:06x} and 0x{nak_psn:06x}")
-    # responses 4 and 5 of the second Read arrive past the live PSN during its replay
+    # the last two responses of the second Read arrive past the live PSN during its replay
     check_restarts(env)
     await check_counters(env, {"nak_seq": 2, "ack_drop_window": 2})
     await env.finish("nak_inside_read_burst")

@@ -53,6 +53,8 @@ async def check_recovery(env):
         allowed = {(seen_naks, retx + count) for seen_naks, retx in allowed} | \
                   {(seen_naks - nak, retx) for seen_naks, retx in allowed}
     seen = (await env.read(REG_CNT_NAK_SEQ), await env.read(REG_CNT_RETX))
+    if raced:
+        env.log.info("CNT_NAK_SEQ and CNT_RETX read %d and %d, either of %s allowed", *seen, sorted(allowed))
     if seen not in allowed:
         wanted = " or ".join(f"{a} and {b}" for a, b in sorted(allowed))
         env.checker.fault(f"CNT_NAK_SEQ and CNT_RETX read {seen[0]} and {seen[1]}, expected {wanted}")
