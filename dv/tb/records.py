@@ -83,10 +83,14 @@ def mangle(records, rng, coalesce=0.0, duplicate=0.0, swap=0.0, stats=None):
                 continue
             kept.append(record)
 
-        for position in range(len(kept) - 1):
+        # disjoint pairs, so every swap leaves exactly one ACK behind a larger one
+        position = 0
+        while position < len(kept) - 1:
             if is_plain_ack(kept[position]) and is_plain_ack(kept[position + 1]) and rng.random() < swap:
                 kept[position], kept[position + 1] = kept[position + 1], kept[position]
                 stats["swapped"] = stats.get("swapped", 0) + 1
+                position += 1
+            position += 1
 
         # a copy follows its original at once, so a NAK copy never meets its own restart
         for record in kept:

@@ -32,6 +32,7 @@ from tb.records import (
     gather,
     grouped,
     interleave,
+    mangle,
     offer_gaps,
     offer_together,
     psn_offsets,
@@ -198,8 +199,8 @@ async def test_same_qp_ack_burst(dut):
 @cocotb.test()
 @cocotb.parametrize(qp_count=[2, 3, 16])
 async def test_qp_order_bursts(dut, qp_count):
-    """ACK records of several QPs back to back, in strict alternation, grouped by QP, and in a random
-    order that keeps each QP's own order."""
+    """ACK records of several QPs back to back, in strict alternation, grouped by QP, in a random
+    order that keeps each QP's own order, and edited as a network would."""
     env = await burst_env(dut, 1110 + qp_count)
     qpns = [(5 + 67 * k) % L.NUM_QP for k in range(qp_count)]
     for qpn in qpns:
@@ -207,14 +208,24 @@ async def test_qp_order_bursts(dut, qp_count):
     await env.mark_setup_done()
     per_qp = max(6, 96 // qp_count) * (2 if full_size() else 1)
 
-    arrangements = (("alternating", alternate), ("grouped", grouped), ("random", lambda r: interleave(r, env.rng)))
+    # The edited burst coalesces, swaps and repeats ACKs, and every swap or repeat leaves
+    # exactly one stale ACK.
+    edits = {}
+    arrangements = (
+        ("alternating", alternate),
+        ("grouped", grouped),
+        ("random", lambda records: interleave(records, env.rng)),
+        ("edited", lambda records: mangle(records, env.rng, 0.4, 0.4, 0.3, edits)),
+    )
     for label, arrange in arrangements:
         work = [(qpn, small_wqe(env)) for _ in range(per_qp) for qpn in qpns]
         released, _ = await held_burst(env, work, arrange)
         log_rate(env, f"{qp_count} QPs {label}", released)
         await settle(env)
 
-    await check_counters(env, {"ack_drop_window": 0, "nak_seq": 0, "retx": 0})
+    stale = edits.get("repeated", 0) + edits.get("swapped", 0)
+    env.log.info("edited burst: %s", edits)
+    await check_counters(env, {"ack_drop_window": stale, "nak_seq": 0, "retx": 0})
     await env.finish(f"qp_order_bursts_{qp_count}")
 
 
