@@ -342,6 +342,46 @@ async def test_rnr_after_ack(dut):
 
 
 @cocotb.test()
+async def test_nak_among_acks(dut):
+    """Eleven QPs each stream a 40-packet Write. Inside a back-to-back run of ACKs that land in the
+    middle of the Writes comes a sequence error NAK of one of them, followed by a second ACK of
+    another QP and a copy of that ACK."""
+    env = await burst_env(dut, 1128)
+    qpns = list(range(80, 91))
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=1)
+    await env.mark_setup_done()
+    for qpn in qpns:
+        env.peer.faults.dead.add(qpn)
+        await env.post(qpn, env.write_wqe(40 * 256 - env.rng.randrange(200), pieces=3), ring=False)
+    for qpn in qpns:
+        await env.doorbell(qpn)
+    for qpn in qpns:
+        await wait_requests(env, qpn, 6)
+    base = {qpn: env.qps[qpn].config.psn for qpn in qpns}
+
+    def at(index, offset, syndrome=L.SYN_ACK):
+        return ack(qpns[index], psn_add(base[qpns[index]], offset), syndrome)
+
+    naked = qpns[4]
+    await offer_together(env, [
+        at(0, 0), at(1, 0), at(2, 1), at(3, 0), at(4, 2, L.SYN_NAK_SEQ), at(5, 4), at(6, 1),
+        at(1, 2), at(7, 3), at(1, 2), at(8, 3), at(9, 3), at(10, 3),
+    ])
+    for qpn in qpns:
+        await env.wait_for(lambda: not env.model.pending(qpn), f"QP {qpn} sent its Write")
+    await offer_together(env, [at(index, 39) for index in range(len(qpns))])
+    await env.wait_done(budget=40000)
+
+    check_restarts(env)
+    restarts = [psn for psn, _ in env.model.qps[naked].restarts]
+    if restarts != [psn_add(base[naked], 2)]:
+        env.checker.fault(f"QP {naked}: restarts at {[hex(p) for p in restarts]}, expected one at +2")
+    await check_counters(env, {"nak_seq": 1, "ack_drop_window": 1})
+    await env.finish("nak_among_acks")
+
+
+@cocotb.test()
 async def test_swapped_responses(dut):
     """A Send at +0, a Read of three responses at +1 and three Sends. The second response arrives
     just before the first, an implied sequence error at +1 that starts a replay, and the first is
