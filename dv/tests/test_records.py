@@ -382,6 +382,42 @@ async def test_nak_among_acks(dut):
 
 
 @cocotb.test()
+async def test_nak_before_same_qp_runs(dut):
+    """A sequence error NAK near the head of a back-to-back run, behind which two other QPs each
+    have several ACKs, some of them on consecutive cycles."""
+    env = await burst_env(dut, 1129)
+    qpns = list(range(100, 107))
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=1)
+    await env.mark_setup_done()
+    for qpn in qpns:
+        env.peer.faults.dead.add(qpn)
+        for _ in range(6):
+            await env.post(qpn, env.send_wqe(env.rng.randrange(1, 200)), ring=False)
+        await env.doorbell(qpn)
+    for qpn in qpns:
+        await wait_requests(env, qpn, 6)
+    base = {qpn: env.qps[qpn].config.psn for qpn in qpns}
+
+    def at(index, offset, syndrome=L.SYN_ACK):
+        return ack(qpns[index], psn_add(base[qpns[index]], offset), syndrome)
+
+    naked = qpns[4]
+    await offer_together(env, [
+        at(0, 0), at(4, 2, L.SYN_NAK_SEQ), at(1, 0), at(2, 0), at(2, 1), at(2, 2), at(3, 0), at(1, 1),
+        at(5, 0), at(2, 3), at(6, 0), at(1, 3),
+    ])
+    await wait_sent(env, naked, psn_add(base[naked], 5), times=2)
+    await offer_together(env, [at(index, 5) for index in range(len(qpns))])
+    await env.wait_done(budget=20000)
+
+    check_wire(env, naked, [0, 1, 2, 3, 4, 5, 2, 3, 4, 5])
+    check_restarts(env)
+    await check_counters(env, {"nak_seq": 1, "retx": 4, "ack_drop_window": 0})
+    await env.finish("nak_before_same_qp_runs")
+
+
+@cocotb.test()
 async def test_swapped_responses(dut):
     """A Send at +0, a Read of three responses at +1 and three Sends. The second response arrives
     just before the first, an implied sequence error at +1 that starts a replay, and the first is
@@ -610,7 +646,7 @@ async def test_random_record_stream(dut, seed):
     env = await burst_env(dut, seed, mac=rng.choice(["ready", "random"]), timing=timing,
                           peer_delay=rng.randrange(10, 120), coalesce=rng.choice([1, 2, 4]))
     loss = RequestLoss(env, 0.04, random.Random(seed))
-    qp_count = 32 if full_size() else 12
+    qp_count = 64 if full_size() else 32
     qpns = env.rng.sample(range(L.NUM_QP), qp_count)
     for qpn in qpns:
         await env.add_qp(qpn, pmtu=env.rng.randrange(1, 4), ring_log_size=7)
@@ -620,7 +656,7 @@ async def test_random_record_stream(dut, seed):
     # the window drops depend on check-in timing that the ports do not show.
     bursts = Bursts(env, random.Random(seed + 1), spell=(100, 900), coalesce=0.3, duplicate=0.1, swap=0.1)
     bursts.start()
-    per_qp = 30 if full_size() else 14
+    per_qp = 24 if full_size() else 12
     for _ in range(per_qp):
         for qpn in qpns:
             await env.post(qpn, random_wqe(env, env.qps[qpn].config.mtu), ring=False)
