@@ -633,7 +633,7 @@ def random_wqe(env, mtu):
 
 
 @cocotb.test()
-@cocotb.parametrize(seed=[61, 62, 63])
+@cocotb.parametrize(seed=[61, 62, 63, 66])
 async def test_random_record_stream(dut, seed):
     """Many QPs sending while the record port gathers ACK, NAK and READ_RSP records for random
     spells and offers each gathering back to back, coalesced, repeated and reordered at random."""
