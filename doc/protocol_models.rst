@@ -228,9 +228,7 @@ The properties are listed in the following table.
 Both bounds are tight, since the model fails with 17 and 13. The longest case is a hold that arrives in the
 cycle in which the last picker stage grants the QP a Read request that ends its WQE. The request asks for
 credits, checks in, and its release is applied before busy clears. The HOLD_ACK then passes the grant FIFO,
-the three segmenter stages and the issue record FIFO. In the RTL the bound is the same sum with the RTL's own
-latencies, plus the segmenter time of every grant that can wait ahead of the HOLD_ACK in the grant FIFO. It
-holds only while the segmenter's outputs and the completion writer are not stalled.
+the three segmenter stages and the issue record FIFO. The RTL's bound is derived in section 3.5.
 
 3.4 What it leaves out
 ----------------------
@@ -239,6 +237,88 @@ The pipeline model leaves out PSN wrap, the window rules and the responder, whic
 and the payload path, the header builder and the closer, so that a packet leaves at check-in. It has no RNR
 NAK or timeout of its own, since both act as a sequence NAK here, no read error, QP reset, WQE fetch other
 than the refetch after a flush, weighted round robin or round bookkeeping, and no tracking pool limit.
+
+3.5 Hold acknowledgement bound in the RTL
+-----------------------------------------
+
+The bound follows the same path through the RTL's own stages. It counts cycles as the top-level check does,
+leaving out every cycle in which a segmenter output (header descriptor, DMA command, inline beat, issue
+record) or the completion path is stalled. In an idle block a HOLD_ACK reaches the segmenter's issue record
+output 12 counted cycles after the hold request: 1 to the held bit, 2 in the acknowledgement picker, 1 into
+the grant FIFO, 2 through the token queue and its skid buffer, 1 in Decide, and 5 through the walk queue,
+preparation, start queue, walk and the retire join.
+
+Tokens leave the segmenter in grant order, and the walk handles one token at a time, so the HOLD_ACK waits
+for the walk of every token ahead of it. The walk time of one token is listed in the following table.
+
++------------------------------------------------------------+--------+
+| Token                                                      | Cycles |
++============================================================+========+
+| request packet with 14 SGEs                                | 41     |
++------------------------------------------------------------+--------+
+| Read response packet of 4,096 bytes                        | 9      |
++------------------------------------------------------------+--------+
+| HOLD_ACK, ACK or Read request                              | 1      |
++------------------------------------------------------------+--------+
+
+A host read ends at every SGE end and at every 512-byte host address boundary. An SGE of at least 2 bytes
+that starts on the last byte of a 512-byte block takes two reads, so 14 such SGEs take 28 reads and the rest
+of a 4,096-byte packet adds 7 more. The walk holds two SGEs per WQE beat, and moving on from an odd SGE that
+is not the last waits for the next beat, one cycle when the SGE takes two reads and two when it takes one.
+Either way the six odd SGEs before the last add 6 cycles to the 35 reads, which gives 41. A 4,096-byte Read response from an unaligned address
+spans 9 blocks of 512 bytes.
+
+Between the grant FIFO and the retire join the segmenter holds at most the tokens listed in the following
+table.
+
++-------------------------------------------+--------+------------------------------------------------+
+| Place                                     | Tokens | Limit                                          |
++===========================================+========+================================================+
+| grant FIFO                                | 2      | depth                                          |
++-------------------------------------------+--------+------------------------------------------------+
+| token queue, skid buffer, context reads   | 8      | context words in flight (``SEG_CTX``)          |
++-------------------------------------------+--------+------------------------------------------------+
+| Decide                                    | 1      | one stage                                      |
++-------------------------------------------+--------+------------------------------------------------+
+| walk, up to the retire join               | 4      | side queue depth (``SEG_SIDE``)                |
++-------------------------------------------+--------+------------------------------------------------+
+
+Of these 15 tokens at most 10 are request packets, since a packet holds a WQE staging entry (8) from the
+front end to the end of its walk, and 2 more can wait in the grant FIFO. The rest are response packets.
+
+The hold request can arrive just after the held QP's own packet was granted. Its busy bit clears only at its
+check-in, which for a packet that does not end its WQE follows its walk, so the picker sees the QP idle only
+after every token ahead of that packet has been walked. By then the scheduler has filled the segmenter again
+with grants of other QPs, and the HOLD_ACK enters the grant FIFO behind them. The sum is listed in the
+following table.
+
++------------------------------------------------------------------+------------------------------+--------+
+| Step                                                             | Count                        | Cycles |
++==================================================================+==============================+========+
+| hold request to the held bit                                     |                              | 1      |
++------------------------------------------------------------------+------------------------------+--------+
+| tokens up to and including the held QP's packet                  | 10 x 41 + 5 x 9              | 455    |
++------------------------------------------------------------------+------------------------------+--------+
+| retire join, check-in queue, context store port, busy clear,     |                              | 9      |
+| acknowledgement picker and grant FIFO push                       |                              |        |
++------------------------------------------------------------------+------------------------------+--------+
+| tokens granted between that packet and the HOLD_ACK              | 9 x 41 + 5 x 9               | 414    |
++------------------------------------------------------------------+------------------------------+--------+
+| HOLD_ACK walk, retire join and issue record FIFO                 |                              | 3      |
++------------------------------------------------------------------+------------------------------+--------+
+| retransmit hold                                                  |                              | 882    |
++------------------------------------------------------------------+------------------------------+--------+
+
+A register hold is acknowledged from the picker, so it skips the second group of tokens. It can instead wait
+behind a retransmit hold's acknowledgement that the picker is offering to a full grant FIFO, at most one
+packet walk (41) plus 2 cycles, which gives 1 + 455 + 9 + 43 + 1 = 509 cycles.
+
+With one SGE per packet a request packet walks in 9 cycles, and the retransmit bound becomes
+1 + 135 + 9 + 126 + 3 = 274 cycles. All three figures are above the 96 cycles that the top level asserts, so that check can fail on legal
+traffic. It is not reached by the present tests because the header and DMA backpressure of long packets is
+not counted, and because none of them sends many fragmented packets of other QPs during a hold. The
+acknowledgement picker, the context store port and the check-in queue were counted from the RTL, and the
+sum was not measured.
 
 4. Results
 ==========
