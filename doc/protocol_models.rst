@@ -315,10 +315,12 @@ packet walk (41) plus 2 cycles, which gives 1 + 455 + 9 + 43 + 1 = 509 cycles.
 
 With one SGE per packet a request packet walks in 9 cycles, and the retransmit bound becomes
 1 + 135 + 9 + 126 + 3 = 274 cycles. All three figures are above the 96 cycles that the top level asserts, so that check can fail on legal
-traffic. It is not reached by the present tests because the header and DMA backpressure of long packets is
-not counted, and because none of them sends many fragmented packets of other QPs during a hold. The
-acknowledgement picker, the context store port and the check-in queue were counted from the RTL, and the
-sum was not measured.
+traffic. The present tests do not reach it, because the header and DMA backpressure of long packets is not
+counted and none of them sends many fragmented packets of other QPs during a hold. A top-level run with 12
+QPs, each posting twelve 28-byte Sends of 14 SGEs of 2 bytes that start on the last byte of a 512-byte block,
+host read latency 4 cycles, the MAC always ready and one request lost on QP 12, failed the 96-cycle check.
+With the check's limit raised it measured 270 cycles for that hold. The acknowledgement picker, the context
+store port and the check-in queue were counted from the RTL.
 
 4. Results
 ==========
