@@ -7,8 +7,9 @@ Recovery protocol models
 
 Go-back-N recovery is checked with two Rumur (Murphi) models. The message model follows the packets,
 acknowledgements and NAKs between the requester and a responder. The pipeline model follows the issue pipeline
-cycle by cycle, with the scheduler's bitmaps, the checkout buffer, the prefetch head, the issue record channel
-and the holds. Each model is small enough to be checked exhaustively in under five minutes, and each property
+and the retransmit unit's record pipeline cycle by cycle, with the scheduler's bitmaps, the checkout buffer,
+the prefetch head, the issue record channel, the retransmit QP table, the tracking pool and its links, and the
+holds. Each model is small enough to be checked exhaustively in under five minutes, and each property
 that fails gives a counterexample trace.
 
 ``make model`` runs both models outside CI. The files are listed in the following table.
@@ -133,8 +134,19 @@ The scheduler keeps has-work, busy and blocked bits and one held and one acknowl
 picker has two stages, and the last one rechecks eligibility, sets busy and takes a credit. A HOLD_ACK enters
 the grant FIFO ahead of new packet grants. The segmenter has checkout, Decide and Walk stages, and Walk also
 checks in. The QP context RAM has its checkout buffer, and the prefetch unit keeps each QP's head WQE and
-applies releases and flushes. The retransmit unit takes one record per cycle, configuration first, then issue
-records, then ACK records.
+applies releases and flushes.
+
+The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
+flush record), the hold of the QP under recovery, and the record pipeline of the architecture (Microarchitecture,
+section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard rules stated there.
+The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the list head, tail and
+count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked per QP, and free
+entries are linked from a free head. The table and the link RAM have one read and one write port, and the pool
+has one port. A row is read in P and reaches C in the next cycle, so a row written in the cycle of its read is
+reported as a hazard, and every row write must find the row exactly as its record read it, since nothing
+forwards a row. The walk reads an entry and its link in one cycle, registers the entry in the next and decides
+on it in the one after, reading ahead one entry per cycle. ACK records carry a tag, and a record completes only
+from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -162,6 +174,12 @@ table.
 +------------------------------------------------------+------------------------------------------------------+
 | issue record FIFO                                    | 2 entries                                            |
 +------------------------------------------------------+------------------------------------------------------+
+| record pipeline, P to C to B                         | 1 each                                               |
++------------------------------------------------------+------------------------------------------------------+
+| W for a walk over n entries                          | n + 2, or n + 3 when the first read is deferred      |
++------------------------------------------------------+------------------------------------------------------+
+| recovery steps after F (HEAD to TRUNC, then APPLY)   | 1 and 1, then RELEASE waits for the flush handshake  |
++------------------------------------------------------+------------------------------------------------------+
 
 The check-in write is held back for six cycles to stand for port contention. That is longer than the four
 cycles from a check-in to the next checkout of the same QP, so the checkout buffer's bypass is used.
@@ -176,17 +194,27 @@ The model's sizes are listed in the following table.
 +===========================+=============================================================================+
 | QPs                       | 2                                                                           |
 +---------------------------+-----------------------------------------------------------------------------+
-| QP 0 WQEs                 | a 2-packet Send, then a 2-response Read                                     |
+| QP 0 WQEs                 | a 1-packet Send, then a 2-response Read                                     |
 +---------------------------+-----------------------------------------------------------------------------+
 | QP 1 WQEs                 | a 1-packet Send                                                             |
 +---------------------------+-----------------------------------------------------------------------------+
-| PSN credits               | 3                                                                           |
+| PSN credits               | 2                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| tracking entries          | 3, every message and Read request of the workload                           |
++---------------------------+-----------------------------------------------------------------------------+
+| issue record FIFO         | 2 entries                                                                   |
++---------------------------+-----------------------------------------------------------------------------+
+| configuration record FIFO | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
 | recovery events per run   | 2, each a sequence NAK (at the oldest or newest PSN on the wire), a fatal   |
 |                           | NAK or a MODIFY to ERROR                                                    |
 +---------------------------+-----------------------------------------------------------------------------+
 | ACK record FIFO           | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
+
+With two credits the Read is still cut into two requests when the Send holds a credit, so the Read extension,
+a walk over two entries and a rewind inside a Read are all reached. The size of the issue pipeline model before
+the record pipeline was added (a 2-packet Send and three credits) is run outside ``make model`` (section 4).
 
 3.3 Properties
 --------------
@@ -222,6 +250,27 @@ The properties are listed in the following table.
 |                                         | register hold's acknowledgement reaches the registers within  |
 |                                         | 14 cycles                                                     |
 +-----------------------------------------+---------------------------------------------------------------+
+| record data                             | every QP table write finds the row exactly as its record read |
+|                                         | it, no row is read in the cycle of its write, and no port of  |
+|                                         | the table, the pool or the link RAM takes two accesses in one |
+|                                         | cycle                                                         |
++-----------------------------------------+---------------------------------------------------------------+
+| tracking pool                           | every entry is in exactly one QP list or the free list, and   |
+|                                         | each list's tail matches its row (invariant)                  |
++-----------------------------------------+---------------------------------------------------------------+
+| record order                            | ACK records complete from the head of their queue in arrival  |
+|                                         | order, and an ACK record reaches DECIDE only after every      |
+|                                         | issue record of its QP queued before it has been applied      |
++-----------------------------------------+---------------------------------------------------------------+
+| recovery ownership                      | a recovery move runs only while its QP is held with no packet |
+|                                         | in flight and no other record in the pipeline, and every      |
+|                                         | HOLD_ACK taken is one that the unit waits for                 |
++-----------------------------------------+---------------------------------------------------------------+
+| walk time                               | a walk over n entries leaves W within n + 2 cycles, or n + 3  |
+|                                         | when its first read was deferred                              |
++-----------------------------------------+---------------------------------------------------------------+
+| tracking entries                        | no issue record waits for a free entry                        |
++-----------------------------------------+---------------------------------------------------------------+
 | progress                                | from every state, every WQE can still complete (liveness)     |
 +-----------------------------------------+---------------------------------------------------------------+
 
@@ -236,7 +285,16 @@ the three segmenter stages and the issue record FIFO. The RTL's bound is derived
 The pipeline model leaves out PSN wrap, the window rules and the responder, which the message model covers,
 and the payload path, the header builder and the closer, so that a packet leaves at check-in. It has no RNR
 NAK or timeout of its own, since both act as a sequence NAK here, no read error, QP reset, WQE fetch other
-than the refetch after a flush, weighted round robin or round bookkeeping, and no tracking pool limit.
+than the refetch after a flush, and no weighted round robin or round bookkeeping.
+
+In the record pipeline, ACK records also cover Read responses, so there are no READ_RSP records, no implied
+sequence error and no ACK record that stays at F. The ACK window is clamped at the live PSN as in the issue
+pipeline. The replay state, retry counts, the copy rule, ``max_rd`` and the Read gate, timer expiries and the
+timer command queue, the completion writer and a full CQ are left out, so F never waits. The recovery steps
+HEAD, SEARCH, CTX and TRUNC take one cycle together, and APPLY cuts the list and writes the row at once, which
+is safe only because a recovery job runs alone. The pool has just the entries the workload can use, so the
+rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
+that it is not.
 
 3.5 Hold acknowledgement bound in the RTL
 -----------------------------------------
@@ -481,3 +539,25 @@ For a MODIFY to ERROR the registers hold the QP, write the state, block the QP a
 The retransmit unit then takes its own hold before the error move, so every issue record of the QP is applied
 before the flush starts. Without it an issue record still queued would land on a QP in error and leak a
 tracking entry.
+
+5.10 Deferred walk read
+-----------------------
+
+The architecture states that a walk over n entries takes n + 2 cycles in W. The model found a walk that took
+n + 3. An ACK record of QP 1 is picked while a Read extension of QP 0 is queued. In the next cycle the ACK
+record is in B, W and F are empty and the walk has nothing to read, so the extension is picked. One cycle later
+the ACK record enters DECIDE in the cycle in which the extension writes the pool at C, and the walk defers its
+first read. Only the first read can be deferred, because no issue record is picked while the walk has an entry
+to read, so a walk takes at most n + 3 cycles in W. The figure for the ACK path in the interface specification
+must allow for the extra cycle.
+
+5.11 Records picked in the DECIDE cycle of a NAK
+------------------------------------------------
+
+A NAK that passes its window check at DECIDE cancels the ACK records picked after it. The pick rules keep B
+and C free of ACK records in that cycle, but P can pick the next ACK record of another QP in the same cycle,
+since the NAK's wait for its hold is not yet registered. If only the records standing in B and C are
+cancelled, that record escapes. The model found it walking, retiring its message and completing at F, where
+it removed the waiting NAK from the head of the ACK queue in its place. The cancel must therefore also remove
+the record picked in the NAK's DECIDE cycle, as the model does. Blocking ACK picks while a NAK is in DECIDE
+would work as well.

@@ -1,5 +1,5 @@
 -- =============================================================================
--- pipeline.m : issue pipeline, holds and recovery, cycle by cycle
+-- pipeline.m : issue and record pipelines, holds and recovery
 -- =============================================================================
 
 -- One "clock" rule is one cycle of every unit. Units talk through one-cycle
@@ -10,8 +10,8 @@
 -- wrap, which requester.m covers. The payload path, the header builder and
 -- the closer are left out: a packet leaves at check-in, and check-in never
 -- waits for them. A check-in write reaches the context RAM a fixed time
--- late, standing for port contention, and the tracking pool never runs out.
--- Timeouts and RNR NAKs act like a sequence NAK here.
+-- late, standing for port contention. Timeouts and RNR NAKs act like a
+-- sequence NAK here.
 
 -- =============================================================================
 -- Sizes
@@ -20,14 +20,17 @@
 const
   NQP        : 2;    -- queue pairs
   NW         : 2;    -- WQEs posted on QP 0, QP 1 posts one
-  NPOS       : 4;    -- stream positions on QP 0
+  NPOS       : 3;    -- stream positions on QP 0
   MAXN       : 2;    -- PSNs one packet or Read request takes
-  CREDITS    : 3;    -- PSN credits
+  CREDITS    : 2;    -- PSN credits
   EVENTS     : 2;    -- NAKs, fatal NAKs and error commands per run
   GRANTS     : 2;    -- grant FIFO depth
   RECORDS    : 2;    -- issue record FIFO depth
   ACKS       : 2;    -- ACK record FIFO depth
+  CONFIGS    : 2;    -- configuration record FIFO depth
+  POOL       : 3;    -- tracking entries
   WRITE_LAG  : 6;    -- cycles a check-in write waits for the RAM port
+  WALK_EXTRA : 2;    -- cycles in W beyond one per entry decided
   RTX_BOUND  : 18;   -- cycles from a retransmit hold to its acknowledgement
   REGS_BOUND : 14;   -- the same for a register hold
 
@@ -42,6 +45,7 @@ type
   pos_t    : 0..NPOS;
   n_t      : 0..MAXN;
   credit_t : 0..CREDITS;
+  ptr_t    : scalarset(POOL);
   owner_t  : enum { OWN_RTX, OWN_REGS };
   op_t     : enum { OP_SEND, OP_READ };
 
@@ -76,10 +80,14 @@ type
 
   ack_kind_t : enum { A_ACK, A_NAK, A_FATAL };
 
+  tag_t : 0..ACKS-1;
+
   ack_t : record
-    kind : ack_kind_t;
-    q    : qp_t;
-    p    : pos_t;
+    kind   : ack_kind_t;
+    q      : qp_t;
+    p      : pos_t;
+    tag    : tag_t;
+    behind : 0..RECORDS+1;   -- issue records of its QP queued before it
   end;
 
   entry_t : record
@@ -89,7 +97,44 @@ type
     done  : boolean;
   end;
 
-  job_kind_t : enum { J_REWIND, J_ERROR };
+  -- retransmit QP table row
+  row_t : record
+    una        : pos_t;
+    nxt        : pos_t;
+    count      : 0..POOL;
+    head       : ptr_t;
+    tail       : ptr_t;
+    tail_wqe   : wqe_t;
+    tail_first : pos_t;
+    failed     : boolean;
+  end;
+
+  job_t        : enum { J_ISSUE, J_ACK, J_FLUSH, J_RECOVER };
+  source_t     : enum { SRC_NAK, SRC_CONFIG };
+  hold_state_t : enum { H_NONE, H_WAIT, H_HELD };
+  phase_t      : enum { W_DECIDE, W_WALK, W_STEPS, W_APPLY, W_RELEASE };
+
+  -- one record in a stage of the record pipeline
+  stage_t : record
+    full   : boolean;
+    job    : job_t;
+    q      : qp_t;
+    iss    : rec_t;
+    ack    : ack_t;
+    source : source_t;
+    row    : row_t;      -- as read in P
+    alloc  : ptr_t;      -- append, the free head taken
+    spare  : ptr_t;      -- append, the link of the free head
+    wqe    : wqe_t;      -- flush record
+  end;
+
+  -- one entry read by the walk
+  read_t : record
+    valid : boolean;
+    at    : ptr_t;
+    entry : entry_t;
+    link  : ptr_t;
+  end;
 
   regs_state_t : enum { RG_IDLE, RG_WAIT, RG_WRITE, RG_RELEASE };
 
@@ -117,9 +162,6 @@ type
     flush_q      : qp_t;
     flush_wqe    : widx_t;
     flush_error  : boolean;
-    flushed      : boolean;
-    flushed_q    : qp_t;
-    flushed_wqe  : wqe_t;
     flush_done   : boolean;
     regs_ack     : boolean;
     regs_ack_q   : qp_t;
@@ -165,22 +207,56 @@ var
   flush_wqe  : widx_t;
   flush_err  : boolean;
 
-  -- retransmit
+  -- retransmit input queues
   records    : array [0..RECORDS-1] of rec_t;
   nrecords   : 0..RECORDS;
   acks       : array [0..ACKS-1] of ack_t;
   nacks      : 0..ACKS;
-  una        : array [qp_t] of pos_t;
-  entries    : array [qp_t] of array [0..NW-1] of entry_t;
-  nentries   : array [qp_t] of 0..NW;
+  picked     : 0..ACKS;                        -- ACK records picked ahead
+  nak_passed : boolean;                        -- head NAK waits for its hold
+  configs    : array [0..CONFIGS-1] of qp_t;
+  nconfigs   : 0..CONFIGS;
+  flush_rec  : boolean;                        -- one flush record offered
+  flush_rec_q   : qp_t;
+  flush_rec_wqe : wqe_t;
+
+  -- hold of the QP under recovery
+  hold_state : hold_state_t;
+  hold_q     : qp_t;
+  hold_src   : source_t;
+
+  -- QP table, tracking pool and links
+  table      : array [qp_t] of row_t;
+  pool       : array [ptr_t] of entry_t;
+  link       : array [ptr_t] of ptr_t;
+  free_head  : ptr_t;
+  free_count : 0..POOL;
   done_wqe   : array [qp_t] of widx_t;
-  rtx_error  : array [qp_t] of boolean;
-  error_cmd  : array [qp_t] of boolean;
-  job        : boolean;
-  job_q      : qp_t;
-  job_kind   : job_kind_t;
-  job_p      : pos_t;
-  job_flush  : boolean;                        -- waiting for the flush
+
+  -- record pipeline stages
+  stage_c    : stage_t;
+  stage_b    : stage_t;
+  stage_w    : stage_t;
+  stage_f    : stage_t;
+  phase      : phase_t;
+  w_new      : row_t;                          -- row after the walk
+  w_bound    : pos_t;                          -- PSNs before it are acknowledged
+  w_follow   : boolean;                        -- next entry to read
+  w_follow_at : ptr_t;
+  w_left     : 0..POOL;                        -- entries not read yet
+  w_read     : read_t;                         -- read last cycle
+  w_decision : read_t;                         -- registered, decided now
+  w_chain    : 0..POOL;                        -- entries retired
+  w_first    : ptr_t;
+  w_last     : ptr_t;
+  w_cycles   : 0..POOL+WALK_EXTRA+3;
+  w_decided  : 0..POOL;
+  w_deferred : boolean;                        -- first read deferred
+  f_new      : row_t;
+  f_chain    : 0..POOL;
+  f_first    : ptr_t;
+  f_last     : ptr_t;
+  written_q  : qp_t;                           -- row written this cycle
 
   -- registers
   regs       : regs_state_t;
@@ -200,7 +276,7 @@ var
 -- Workload
 -- =============================================================================
 
--- QP 0 posts a 2-packet Send and then a 2-response Read, QP 1 one Send.
+-- QP 0 posts a 1-packet Send and then a 2-response Read, QP 1 one Send.
 
 function posted(q: qp_t): widx_t;
 begin
@@ -216,7 +292,7 @@ end;
 
 function len(q: qp_t; w: wqe_t): n_t;
 begin
-  if q = 0 then return 2; end;
+  if q = 0 & w = 1 then return 2; end;
   return 1;
 end;
 
@@ -268,67 +344,105 @@ begin
 end;
 
 -- =============================================================================
--- Retransmit
+-- Tracking pool and QP table
 -- =============================================================================
 
-procedure complete(q: qp_t; w: wqe_t; success: boolean);
+procedure complete(q: qp_t; w: wqe_t; success: boolean; acked: pos_t);
 begin
   assert w = done_wqe[q] "completion out of order or repeated";
   if success then
-    assert una[q] >= base(q, w) + len(q, w) "completion before the last PSN is acknowledged";
+    assert acked >= base(q, w) + len(q, w) "completion before the last PSN is acknowledged";
   end;
   done_wqe[q] := done_wqe[q] + 1;
 end;
 
-procedure retire(q: qp_t);
-var more: boolean;
+procedure clear_list(var r: row_t);
 begin
-  more := true;
-  while more & nentries[q] > 0 do
-    if entries[q][0].done & entries[q][0].last < una[q] then
-      complete(q, entries[q][0].wqe, true);
-      for i := 0 to NW - 2 do
-        if i + 1 < nentries[q] then entries[q][i] := entries[q][i + 1]; end;
+  r.count := 0;
+  undefine r.head;
+  undefine r.tail;
+  undefine r.tail_wqe;
+  undefine r.tail_first;
+end;
+
+function rows_equal(a: row_t; b: row_t): boolean;
+begin
+  if a.una != b.una | a.nxt != b.nxt | a.count != b.count | a.failed != b.failed then
+    return false;
+  end;
+  if a.count = 0 then return true; end;
+  return a.head = b.head & a.tail = b.tail & a.tail_wqe = b.tail_wqe & a.tail_first = b.tail_first;
+end;
+
+-- The QP table has one read and one write port, and nothing forwards a row,
+-- so a write must find the row exactly as its record read it.
+procedure write_row(q: qp_t; r: row_t; seen: row_t; var written: boolean);
+begin
+  assert !written "two QP table writes in one cycle";
+  assert rows_equal(table[q], seen) "row written back over an update it did not read";
+  written := true;
+  written_q := q;
+  table[q] := r;
+end;
+
+-- Put a chain of retired entries at the front of the free list.
+procedure splice(n: 0..POOL; first: ptr_t; last: ptr_t; var link_written: boolean);
+begin
+  if n > 0 then
+    assert !link_written "two link writes in one cycle";
+    link_written := true;
+    if free_count > 0 then link[last] := free_head; else undefine link[last]; end;
+    free_head := first;
+    free_count := free_count + n;
+  end;
+end;
+
+-- every entry is in exactly one QP list or the free list
+function pool_partitioned(): boolean;
+var seen: array [ptr_t] of boolean;
+var at: ptr_t;
+begin
+  for e: ptr_t do seen[e] := false; end;
+  for q: qp_t do
+    if table[q].count > 0 then
+      at := table[q].head;
+      for i := 1 to POOL do
+        if i <= table[q].count then
+          if seen[at] | isundefined(pool[at].wqe) then return false; end;
+          seen[at] := true;
+          if i < table[q].count then
+            if isundefined(link[at]) then return false; end;
+            at := link[at];
+          end;
+        end;
       end;
-      nentries[q] := nentries[q] - 1;
-      undefine entries[q][nentries[q]];
-    else
-      more := false;
+      if at != table[q].tail then return false; end;
+      if pool[at].wqe != table[q].tail_wqe | pool[at].first != table[q].tail_first then return false; end;
+      if pool[at].last + 1 != table[q].nxt then return false; end;
     end;
   end;
-end;
-
-procedure ack_before(q: qp_t; p: pos_t);
-begin
-  assert p <= context(q) "acknowledged a PSN that was not sent";
-  chan.credit := chan.credit + p - una[q];
-  una[q] := p;
-  retire(q);
-end;
-
-procedure apply_record(m: rec_t);
-begin
-  alias q: m.q do
-    assert !rtx_error[q] "issue record after the error move";
-    switch m.kind
-    case R_MESSAGE:
-      assert nentries[q] < NW "tracking list overflow";
-      entries[q][nentries[q]].wqe := m.wqe;
-      entries[q][nentries[q]].first := m.first;
-      entries[q][nentries[q]].last := m.last;
-      entries[q][nentries[q]].done := m.done;
-      nentries[q] := nentries[q] + 1;
-    case R_READ:
-      alias t: entries[q][nentries[q] - 1] do
-        assert t.wqe = m.wqe "Read extension of another message";
-        t.last := m.last;
-        t.done := m.done;
+  if free_count > 0 then
+    at := free_head;
+    for i := 1 to POOL do
+      if i <= free_count then
+        if seen[at] then return false; end;
+        seen[at] := true;
+        if i < free_count then
+          if isundefined(link[at]) then return false; end;
+          at := link[at];
+        end;
       end;
-    case R_HOLD_ACK:
-      assert job & job_q = q "hold acknowledgement nobody waits for";
-    endswitch;
+    end;
   end;
+  for e: ptr_t do
+    if !seen[e] then return false; end;
+  end;
+  return true;
 end;
+
+-- =============================================================================
+-- Retransmit input queues and hold
+-- =============================================================================
 
 procedure pop_record();
 begin
@@ -339,167 +453,646 @@ begin
   undefine records[nrecords];
 end;
 
-procedure pop_ack();
+-- An ACK record leaves its queue when it completes, and only from the head.
+procedure complete_ack(a: ack_t; counted: boolean);
 begin
+  assert nacks > 0 & acks[0].tag = a.tag "ACK record completed out of order or twice";
   for i: 0..ACKS-1 do
     if i + 1 < nacks then acks[i] := acks[i + 1]; end;
   end;
   nacks := nacks - 1;
   undefine acks[nacks];
+  if counted then
+    assert picked > 0 "completed ACK record was never picked";
+    picked := picked - 1;
+  end;
 end;
 
-procedure start_job(q: qp_t; k: job_kind_t; p: pos_t);
+procedure pop_config();
 begin
-  job := true;
-  job_q := q;
-  job_kind := k;
-  job_p := p;
+  for i := 0 to CONFIGS - 2 do
+    if i + 1 < nconfigs then configs[i] := configs[i + 1]; end;
+  end;
+  nconfigs := nconfigs - 1;
+  undefine configs[nconfigs];
+end;
+
+procedure start_hold(q: qp_t; s: source_t);
+begin
+  hold_state := H_WAIT;
+  hold_q := q;
+  hold_src := s;
   waited := 0;
   chan.hold[OWN_RTX] := true;
   chan.hold_q[OWN_RTX] := q;
   chan.hold_set[OWN_RTX] := true;
 end;
 
-procedure end_job();
+procedure end_hold();
 begin
   chan.hold[OWN_RTX] := true;
-  chan.hold_q[OWN_RTX] := job_q;
+  chan.hold_q[OWN_RTX] := hold_q;
   chan.hold_set[OWN_RTX] := false;
-  job := false;
-  job_flush := false;
-  undefine job_q;
-  undefine job_kind;
-  undefine job_p;
+  hold_state := H_NONE;
+  undefine hold_q;
+  undefine hold_src;
   waited := 0;
 end;
 
--- The QP is held and every issue record before the acknowledgement is in.
-procedure run_job();
-var live: pos_t;
-var w: widx_t;
-var keep: 0..NW;
+-- =============================================================================
+-- Record pipeline
+-- =============================================================================
+
+procedure empty_stage(var s: stage_t);
 begin
-  alias q: job_q do
+  undefine s;
+  s.full := false;
+end;
+
+procedure clear_walk();
+begin
+  undefine w_new;
+  undefine w_bound;
+  w_follow := false;
+  undefine w_follow_at;
+  w_left := 0;
+  undefine w_read;
+  w_read.valid := false;
+  undefine w_decision;
+  w_decision.valid := false;
+  w_chain := 0;
+  undefine w_first;
+  undefine w_last;
+  w_cycles := 0;
+  w_decided := 0;
+  w_deferred := false;
+end;
+
+function holds(s: stage_t; q: qp_t): boolean;
+begin
+  return s.full & s.q = q;
+end;
+
+function issue_queued(q: qp_t): boolean;
+begin
+  for i: 0..RECORDS-1 do
+    if i < nrecords then
+      if records[i].q = q & records[i].kind != R_HOLD_ACK then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- issue records of the QP not applied yet
+function issue_pending(q: qp_t): 0..RECORDS+1;
+var n: 0..RECORDS+1;
+begin
+  n := 0;
+  for i: 0..RECORDS-1 do
+    if i < nrecords then
+      if records[i].q = q & records[i].kind != R_HOLD_ACK then n := n + 1; end;
+    end;
+  end;
+  if stage_c.full & stage_c.job = J_ISSUE & stage_c.q = q then n := n + 1; end;
+  return n;
+end;
+
+procedure issue_applied(q: qp_t);
+begin
+  for i: 0..ACKS-1 do
+    if i < nacks then
+      if acks[i].q = q & acks[i].behind > 0 then acks[i].behind := acks[i].behind - 1; end;
+    end;
+  end;
+  if stage_c.full & stage_c.job = J_ACK & stage_c.q = q & stage_c.ack.behind > 0 then
+    stage_c.ack.behind := stage_c.ack.behind - 1;
+  end;
+  if stage_b.full & stage_b.job = J_ACK & stage_b.q = q & stage_b.ack.behind > 0 then
+    stage_b.ack.behind := stage_b.ack.behind - 1;
+  end;
+  if stage_w.full & stage_w.job = J_ACK & stage_w.q = q & stage_w.ack.behind > 0 then
+    stage_w.ack.behind := stage_w.ack.behind - 1;
+  end;
+end;
+
+-- PSNs before the bound are acknowledged by a walk that starts at DECIDE
+function walk_bound(s: stage_t): pos_t;
+begin
+  if s.job = J_ACK then return s.ack.p + 1; end;
+  return s.ack.p;
+end;
+
+-- The window runs from the oldest unacknowledged PSN to the newest tracked
+-- one. The clamp at the live PSN stands for the replay rules that
+-- requester.m checks, and drops records from before a rewind.
+function in_window(s: stage_t): boolean;
+begin
+  return !s.row.failed & s.ack.p >= s.row.una & s.ack.p < s.row.nxt & s.ack.p < context(s.q);
+end;
+
+function walk_starts(s: stage_t): boolean;
+begin
+  switch s.job
+  case J_ACK:
+    return s.ack.kind = A_ACK & in_window(s);
+  case J_RECOVER:
+    return s.source = SRC_NAK & !s.row.failed & s.ack.p > s.row.una;
+  else
+    return false;
+  endswitch;
+end;
+
+-- The walk reads one entry and its link through the pool port and a link
+-- read port. The entry is registered in the next cycle and decided in the
+-- one after.
+procedure read_entry(var pool_used: boolean);
+begin
+  assert !pool_used "two tracking pool accesses in one cycle";
+  pool_used := true;
+  w_read.valid := true;
+  w_read.at := w_follow_at;
+  w_read.entry := pool[w_follow_at];
+  if w_left > 0 then
+    w_read.link := link[w_follow_at];
+    w_follow_at := link[w_follow_at];
+    w_left := w_left - 1;
+  else
+    undefine w_read.link;
+    w_follow := false;
+    undefine w_follow_at;
+  end;
+end;
+
+procedure start_walk(s: stage_t; defer: boolean; var pool_used: boolean);
+begin
+  w_new := s.row;
+  w_bound := walk_bound(s);
+  w_follow := true;
+  w_follow_at := s.row.head;
+  w_left := s.row.count - 1;
+  cover "walk read deferred for an extend" defer;
+  w_deferred := defer;
+  if !defer then read_entry(pool_used); end;
+  phase := W_WALK;
+end;
+
+-- The rewind, error and reset steps of a held QP, run alone.
+procedure apply_move(var row_written: boolean; var link_written: boolean);
+var live: pos_t;
+var keep: 0..POOL;
+var at: ptr_t;
+var kept: ptr_t;
+var r: row_t;
+var p: pos_t;
+begin
+  alias q: stage_w.q do
+    assert held[OWN_RTX][q] & !busy[q] & hold_state = H_HELD & hold_q = q
+      "recovery move of a QP that is not held";
+    assert !stage_c.full & !stage_b.full & !stage_f.full "recovery move not alone in the pipeline";
+    r := stage_w.row;
     live := context(q);
-    if job_kind = J_REWIND then
-      chan.credit := chan.credit + live - job_p;
-      context_write(q, job_p);
+    if stage_w.source = SRC_NAK & stage_w.ack.kind = A_NAK & !r.failed then
+      p := stage_w.ack.p;
+      assert r.una = p "rewind before the NAK's acknowledgement";
+      chan.credit := chan.credit + live - p;
+      context_write(q, p);
+
+      -- keep the entries that start before p
       keep := 0;
-      for i := 0 to NW - 1 do
-        if i < nentries[q] then
-          if entries[q][i].first < job_p then keep := i + 1; end;
-        end;
-      end;
-      for i := 0 to NW - 1 do
-        if i >= keep then undefine entries[q][i]; end;
-      end;
-      nentries[q] := keep;
-      if keep > 0 then
-        alias e: entries[q][keep - 1] do
-          if op(q, e.wqe) = OP_READ & e.last >= job_p then
-            e.last := job_p - 1;
-            e.done := false;
+      undefine kept;
+      if r.count > 0 then
+        at := r.head;
+        for i := 1 to POOL do
+          if i <= r.count then
+            if pool[at].first < p then
+              keep := i;
+              kept := at;
+            end;
+            if i < r.count then at := link[at]; end;
           end;
         end;
       end;
-      w := wqe_at(q, job_p);
-      wire[q] := job_p;
+      if keep < r.count then
+        if keep = 0 then at := r.head; else at := link[kept]; end;
+        for i := 1 to POOL do
+          if i <= r.count - keep then
+            undefine pool[at];
+            if i < r.count - keep then at := link[at]; end;
+          end;
+        end;
+        if keep = 0 then
+          splice(r.count, r.head, r.tail, link_written);
+        else
+          splice(r.count - keep, link[kept], r.tail, link_written);
+        end;
+      end;
+      if keep > 0 then
+        undefine link[kept];
+        if op(q, pool[kept].wqe) = OP_READ & pool[kept].last >= p then
+          pool[kept].last := p - 1;
+          pool[kept].done := false;
+        end;
+      end;
+
+      clear_list(r);
+      if keep > 0 then
+        r.count := keep;
+        r.head := stage_w.row.head;
+        r.tail := kept;
+        r.tail_wqe := pool[kept].wqe;
+        r.tail_first := pool[kept].first;
+      end;
+      if keep > 0 then r.nxt := pool[kept].last + 1; else r.nxt := p; end;
+      write_row(q, r, stage_w.row, row_written);
+      wire[q] := p;
       chan.flush := true;
       chan.flush_q := q;
-      chan.flush_wqe := w;
+      chan.flush_wqe := wqe_at(q, p);
       chan.flush_error := false;
 
       -- The hold stays until the prefetch unit has cleared has-work, or a
       -- grant could pair the rewound send state with the old head WQE.
-      job_flush := true;
+      phase := W_RELEASE;
     else
-      chan.credit := chan.credit + live - una[q];
-      una[q] := live;
-      nentries[q] := 0;
-      undefine entries[q];
-      rtx_error[q] := true;
-      qp_error[q] := true;
-      chan.block := true;
-      chan.block_q := q;
-      chan.flush := true;
-      chan.flush_q := q;
-      chan.flush_wqe := done_wqe[q];
-      chan.flush_error := true;
+      if !r.failed then
+        chan.credit := chan.credit + live - r.una;
+        if r.count > 0 then
+          at := r.head;
+          for i := 1 to POOL do
+            if i <= r.count then
+              undefine pool[at];
+              if i < r.count then at := link[at]; end;
+            end;
+          end;
+          splice(r.count, r.head, r.tail, link_written);
+        end;
+        clear_list(r);
+        r.una := live;
+        r.nxt := live;
+        r.failed := true;
+        write_row(q, r, stage_w.row, row_written);
+        qp_error[q] := true;
+        chan.block := true;
+        chan.block_q := q;
+        chan.flush := true;
+        chan.flush_q := q;
+        chan.flush_wqe := done_wqe[q];
+        chan.flush_error := true;
+      end;
 
       -- blocked in the same cycle, so the release needs no flush wait
-      end_job();
+      end_hold();
+      if stage_w.source = SRC_CONFIG then
+        pop_config();
+      else
+        complete_ack(stage_w.ack, false);
+        nak_passed := false;
+      end;
+      empty_stage(stage_w);
+      clear_walk();
     end;
   end;
 end;
 
--- The window and the clamp at the live PSN stand for the rules that
--- requester.m checks. Records from before a rewind fall outside them.
-procedure take_ack(m: ack_t);
+-- F: write back the row, splice the retired chain, return the credits.
+procedure finish_cycle(var row_written: boolean; var link_written: boolean);
+var s: stage_t;
 begin
-  alias q: m.q do
-    if rtx_error[q] then return; end;
-    if m.p < una[q] | m.p >= context(q) then return; end;
-    switch m.kind
-    case A_ACK:
-      ack_before(q, m.p + 1);
-    case A_NAK:
-      ack_before(q, m.p);
-      start_job(q, J_REWIND, m.p);
-    case A_FATAL:
-      ack_before(q, m.p);
-      start_job(q, J_ERROR, m.p);
-    endswitch;
+  if !stage_f.full then return; end;
+  s := stage_f;
+  write_row(s.q, f_new, s.row, row_written);
+  splice(f_chain, f_first, f_last, link_written);
+  chan.credit := chan.credit + f_new.una - s.row.una;
+  if s.job = J_ACK then
+    complete_ack(s.ack, true);
+  else
+    assert !stage_w.full "recovery steps while W is taken";
+    stage_w := s;
+    stage_w.row := f_new;
+    phase := W_STEPS;
+  end;
+  empty_stage(stage_f);
+  undefine f_new;
+  f_chain := 0;
+  undefine f_first;
+  undefine f_last;
+end;
+
+-- W: DECIDE, the retirement walk and the recovery steps. A stop hands the
+-- record to F for the next cycle.
+procedure walk_stage(c: chan_t; defer: boolean; var pool_used: boolean;
+                     var row_written: boolean; var link_written: boolean;
+                     var nak_pass: boolean);
+var s: stage_t;
+var e: entry_t;
+var stop: boolean;
+begin
+  if !stage_w.full then return; end;
+  s := stage_w;
+  switch phase
+  case W_DECIDE:
+    w_cycles := 1;
+    if s.job = J_ACK then
+      assert s.ack.behind = 0 "ACK record applied before an issue record queued ahead of it";
+      if walk_starts(s) then
+        assert s.ack.p < context(s.q) "acknowledged a PSN that was not sent";
+        start_walk(s, defer, pool_used);
+      elsif s.ack.kind != A_ACK & in_window(s) then
+        -- stays at the head for its hold, and later picks go back
+        assert nacks > 0 & acks[0].tag = s.ack.tag "passing NAK is not at the head";
+        nak_pass := true;
+        nak_passed := true;
+        empty_stage(stage_w);
+        clear_walk();
+      else
+        complete_ack(s.ack, true);
+        empty_stage(stage_w);
+        clear_walk();
+      end;
+    else
+      if walk_starts(s) then
+        start_walk(s, defer, pool_used);
+      else
+        phase := W_STEPS;
+      end;
+    end;
+
+  case W_WALK:
+    w_cycles := w_cycles + 1;
+    stop := false;
+    if w_decision.valid then
+      w_decided := w_decided + 1;
+      e := w_decision.entry;
+      if e.done & e.last < w_bound then
+        complete(s.q, e.wqe, true, w_bound);
+        if w_chain = 0 then w_first := w_decision.at; end;
+        w_last := w_decision.at;
+        w_chain := w_chain + 1;
+        w_new.count := w_new.count - 1;
+        if w_new.count = 0 then
+          clear_list(w_new);
+          stop := true;
+        else
+          w_new.head := w_decision.link;
+          if e.last + 1 = w_bound then stop := true; end;
+        end;
+      else
+        stop := true;
+      end;
+    end;
+    if stop then
+      -- An extend's pool write at C can defer the first read by one cycle.
+      if w_deferred then
+        assert w_cycles <= w_decided + WALK_EXTRA + 1 "deferred walk took more than n + 3 cycles in W";
+      else
+        assert w_cycles <= w_decided + WALK_EXTRA "walk took more than n + 2 cycles in W";
+      end;
+      if w_bound > w_new.una then w_new.una := w_bound; end;
+      stage_f := s;
+      f_new := w_new;
+      f_chain := w_chain;
+      if w_chain > 0 then
+        f_first := w_first;
+        f_last := w_last;
+      end;
+      empty_stage(stage_w);
+      clear_walk();
+    else
+      assert w_read.valid | w_follow "walk with nothing to read or decide";
+      w_decision := w_read;
+      undefine w_read;
+      w_read.valid := false;
+      if w_follow & !defer then read_entry(pool_used); end;
+    end;
+
+  case W_STEPS:
+    phase := W_APPLY;
+
+  case W_APPLY:
+    apply_move(row_written, link_written);
+
+  case W_RELEASE:
+    if c.flush_done then
+      end_hold();
+      complete_ack(s.ack, false);
+      nak_passed := false;
+      empty_stage(stage_w);
+      clear_walk();
+    end;
+  endswitch;
+end;
+
+-- C: issue records apply their row update from the RAM data and leave.
+procedure apply_issue(s: stage_t; var pool_used: boolean; var row_written: boolean;
+                      var link_written: boolean);
+var r: row_t;
+begin
+  alias q: s.q do
+    r := s.row;
+    assert !r.failed "issue record after the error move";
+    if s.iss.kind = R_MESSAGE then
+      assert free_count > 0 & free_head = s.alloc "free head moved between P and C of an append";
+      free_count := free_count - 1;
+      if free_count > 0 then free_head := s.spare; else undefine free_head; end;
+      if r.count > 0 then
+        assert !link_written "two link writes in one cycle";
+        link_written := true;
+        link[r.tail] := s.alloc;
+      else
+        r.head := s.alloc;
+      end;
+      undefine link[s.alloc];
+      r.tail := s.alloc;
+      r.count := r.count + 1;
+      r.tail_wqe := s.iss.wqe;
+      r.tail_first := s.iss.first;
+    else
+      assert r.count > 0 & r.tail_wqe = s.iss.wqe "Read extension of another message";
+      assert !pool_used "two tracking pool accesses in one cycle";
+      pool_used := true;
+      pool[r.tail].last := s.iss.last;
+      pool[r.tail].done := s.iss.done;
+    end;
+    r.nxt := s.iss.last + 1;
+    write_row(q, r, s.row, row_written);
+    issue_applied(q);
   end;
 end;
 
--- one record per cycle: configuration, then issue records, then ACKs
-procedure rtx_cycle(c: chan_t);
+-- P: pick at most one record. The checks use the stages as they stood at
+-- the start of the cycle (sc, sb, sw, sf).
+procedure pick(sc: stage_t; sb: stage_t; sw: stage_t; sf: stage_t; quiet: boolean;
+               head_waits: boolean; var pool_used: boolean; row_written: boolean);
+var s: stage_t;
 var m: rec_t;
 var a: ack_t;
-var started: boolean;
+var recover_ready: boolean;
+var waiting: boolean;
 begin
-  if c.flushed then complete(c.flushed_q, c.flushed_wqe, false); end;
-  if c.to_error then error_cmd[c.to_error_q] := true; end;
-
-  if job & job_flush then
-    if c.flush_done then end_job(); end;
+  if (sc.full & (sc.job = J_FLUSH | sc.job = J_RECOVER)) | (sb.full & sb.job = J_RECOVER)
+     | (sw.full & sw.job = J_RECOVER) | (sf.full & sf.job = J_RECOVER) then
     return;
   end;
 
-  if job then
-    waited := waited + 1;
-    assert waited <= RTX_BOUND "retransmit hold not acknowledged within the bound";
-    if nrecords > 0 then
-      m := records[0];
-      pop_record();
-      apply_record(m);
-      cover "issue record drained during a hold" m.kind != R_HOLD_ACK;
-      if m.kind = R_HOLD_ACK then run_job(); end;
-    end;
-    return;
-  end;
+  recover_ready := hold_state = H_HELD;
+  waiting := recover_ready | flush_rec | nconfigs > 0;
+  undefine s;
+  s.full := false;
 
-  started := false;
-  for q: qp_t do
-    if !started & error_cmd[q] then
-      error_cmd[q] := false;
-      started := true;
-      if !rtx_error[q] then start_job(q, J_ERROR, una[q]); end;
+  -- recovery jobs and flush records run alone
+  if (recover_ready | flush_rec) & !sc.full & !sb.full & !sw.full & !sf.full then
+    s.full := true;
+    if recover_ready then
+      s.job := J_RECOVER;
+      s.q := hold_q;
+      s.source := hold_src;
+      if hold_src = SRC_NAK then s.ack := acks[0]; end;
+    else
+      s.job := J_FLUSH;
+      s.q := flush_rec_q;
+      s.wqe := flush_rec_wqe;
+      flush_rec := false;
+      undefine flush_rec_q;
+      undefine flush_rec_wqe;
     end;
-  end;
-  if started then return; end;
 
-  if nrecords > 0 then
+  -- hold acknowledgement
+  elsif nrecords > 0 & records[0].kind = R_HOLD_ACK then
+    assert hold_state = H_WAIT & hold_q = records[0].q "hold acknowledgement nobody waits for";
+    hold_state := H_HELD;
+    pop_record();
+
+  -- issue record
+  elsif nrecords > 0 & !(recover_ready & hold_src = SRC_CONFIG) & quiet
+        & !holds(sc, records[0].q) & !holds(sb, records[0].q) & !holds(sw, records[0].q)
+        & !holds(sf, records[0].q) & !(sc.full & sc.job = J_ISSUE) then
     m := records[0];
     pop_record();
-    apply_record(m);
-  elsif nacks > 0 then
-    a := acks[0];
-    pop_ack();
-    take_ack(a);
+    s.full := true;
+    s.job := J_ISSUE;
+    s.q := m.q;
+    s.iss := m;
+    if m.kind = R_MESSAGE then
+      assert free_count > 0 "issue record waits for a free tracking entry";
+      assert !pool_used "two tracking pool accesses in one cycle";
+      pool_used := true;
+      s.alloc := free_head;
+      if free_count > 1 then s.spare := link[free_head]; end;
+      pool[free_head].wqe := m.wqe;
+      pool[free_head].first := m.first;
+      pool[free_head].last := m.last;
+      pool[free_head].done := m.done;
+    end;
+
+  -- ACK record, the first one not picked yet
+  elsif picked < nacks & !waiting & !head_waits & !sb.full & !(sc.full & sc.job != J_ISSUE) then
+    a := acks[picked];
+    if !issue_queued(a.q) & !holds(sc, a.q) & !holds(sb, a.q) & !holds(sw, a.q)
+       & !holds(sf, a.q) then
+      picked := picked + 1;
+      s.full := true;
+      s.job := J_ACK;
+      s.q := a.q;
+      s.ack := a;
+    end;
+  end;
+
+  -- every picked record reads its row
+  if s.full then
+    if row_written then
+      assert written_q != s.q "row read in the cycle of its write";
+    end;
+    assert !stage_c.full "C still taken at a pick";
+    s.row := table[s.q];
+    stage_c := s;
   end;
 end;
 
+-- one record pipeline cycle
+procedure rtx_cycle(c: chan_t);
+var quiet: boolean;
+var defer: boolean;
+var pool_used: boolean;
+var row_written: boolean;
+var link_written: boolean;
+var nak_pass: boolean;
+var head_waits: boolean;
+var sc: stage_t;
+var sb: stage_t;
+var sw: stage_t;
+var sf: stage_t;
+begin
+  if c.to_error then
+    assert nconfigs < CONFIGS "configuration queue overflow";
+    configs[nconfigs] := c.to_error_q;
+    nconfigs := nconfigs + 1;
+  end;
+
+  -- hold of the QP under recovery
+  if hold_state = H_WAIT then
+    waited := waited + 1;
+    assert waited <= RTX_BOUND "retransmit hold not acknowledged within the bound";
+  end;
+  if hold_state = H_NONE then
+    if nconfigs > 0 then
+      start_hold(configs[0], SRC_CONFIG);
+    elsif nak_passed then
+      start_hold(acks[0].q, SRC_NAK);
+    end;
+  end;
+
+  -- An issue record needs the ports free in this cycle and the next, so
+  -- the back end is sampled before any stage moves.
+  head_waits := nak_passed;
+  sc := stage_c;
+  sb := stage_b;
+  sw := stage_w;
+  sf := stage_f;
+  quiet := !(sw.full & phase = W_DECIDE & walk_starts(sw)) & !w_follow & !w_decision.valid
+         & !sf.full;
+  defer := sc.full & sc.job = J_ISSUE & sc.iss.kind = R_READ;
+  pool_used := false;
+  row_written := false;
+  link_written := false;
+  nak_pass := false;
+  undefine written_q;
+
+  finish_cycle(row_written, link_written);
+  walk_stage(c, defer, pool_used, row_written, link_written, nak_pass);
+
+  -- B moves on once W is free
+  if stage_b.full & !stage_w.full then
+    stage_w := stage_b;
+    phase := W_DECIDE;
+    empty_stage(stage_b);
+  end;
+
+  -- C
+  empty_stage(stage_c);
+  if sc.full then
+    switch sc.job
+    case J_ISSUE:
+      apply_issue(sc, pool_used, row_written, link_written);
+    case J_FLUSH:
+      complete(sc.q, sc.wqe, false, 0);
+    else
+      assert !stage_b.full "C holds a record that B cannot take";
+      stage_b := sc;
+    endswitch;
+  end;
+
+  pick(sc, sb, sw, sf, quiet, head_waits, pool_used, row_written);
+
+  -- A passing NAK cancels the ACK records picked after it, which are in B
+  -- and C by the end of its DECIDE cycle.
+  if nak_pass then
+    cover "passing NAK cancels a pick" (stage_c.full & stage_c.job = J_ACK) | (stage_b.full & stage_b.job = J_ACK);
+    if stage_b.full & stage_b.job = J_ACK then empty_stage(stage_b); end;
+    if stage_c.full & stage_c.job = J_ACK then empty_stage(stage_c); end;
+    picked := 0;
+  end;
+  undefine written_q;
+end;
 -- =============================================================================
 -- Prefetch
 -- =============================================================================
@@ -549,13 +1142,14 @@ begin
     undefine flush_err;
   end;
 
-  -- flush mode: every WQE from the oldest uncompleted one becomes a record
+  -- flush mode: every WQE from the oldest uncompleted one becomes a record,
+  -- offered one at a time
   for q: qp_t do
-    if flushing[q] & head[q] < posted(q) & !chan.flushed then
+    if flushing[q] & head[q] < posted(q) & !flush_rec then
       cover "flush record" true;
-      chan.flushed := true;
-      chan.flushed_q := q;
-      chan.flushed_wqe := head[q];
+      flush_rec := true;
+      flush_rec_q := q;
+      flush_rec_wqe := head[q];
       head[q] := head[q] + 1;
     end;
   end;
@@ -872,13 +1466,14 @@ begin
   chan.cred_req := false;
   chan.cred_rsp := false;
   chan.flush := false;
-  chan.flushed := false;
   chan.flush_done := false;
   chan.regs_ack := false;
   chan.to_error := false;
 end;
 
 startstate
+var first: boolean;
+var previous: ptr_t;
 begin
   for q: qp_t do
     has_work[q] := true;
@@ -899,15 +1494,27 @@ begin
     releasing[q] := 0;
     fetched[q] := true;
     flushing[q] := false;
-    una[q] := 0;
-    undefine entries[q];
-    nentries[q] := 0;
+    undefine table[q];
+    table[q].una := 0;
+    table[q].nxt := 0;
+    table[q].failed := false;
+    clear_list(table[q]);
     done_wqe[q] := 0;
-    rtx_error[q] := false;
-    error_cmd[q] := false;
     state_seen[q] := 0;
     wire[q] := 0;
   end;
+
+  -- every tracking entry starts on the free list
+  undefine pool;
+  undefine link;
+  first := true;
+  for e: ptr_t do
+    if first then free_head := e; else link[previous] := e; end;
+    first := false;
+    previous := e;
+  end;
+  free_count := POOL;
+
   pick_valid := false;
   undefine pick_q;
   free := CREDITS;
@@ -922,11 +1529,27 @@ begin
   nrecords := 0;
   undefine acks;
   nacks := 0;
-  job := false;
-  job_flush := false;
-  undefine job_q;
-  undefine job_kind;
-  undefine job_p;
+  picked := 0;
+  nak_passed := false;
+  undefine configs;
+  nconfigs := 0;
+  flush_rec := false;
+  undefine flush_rec_q;
+  undefine flush_rec_wqe;
+  hold_state := H_NONE;
+  undefine hold_q;
+  undefine hold_src;
+  empty_stage(stage_c);
+  empty_stage(stage_b);
+  empty_stage(stage_w);
+  empty_stage(stage_f);
+  undefine phase;
+  clear_walk();
+  undefine f_new;
+  f_chain := 0;
+  undefine f_first;
+  undefine f_last;
+  undefine written_q;
   regs := RG_IDLE;
   undefine regs_q;
   flush_req := false;
@@ -967,51 +1590,63 @@ endruleset;
 -- Environment
 -- =============================================================================
 
+-- A record takes the lowest tag that no queued record holds, so tags add
+-- no state of their own.
+procedure push_ack(k: ack_kind_t; q: qp_t; p: pos_t);
+var tag: tag_t;
+var taken: boolean;
+begin
+  tag := 0;
+  for t: tag_t do
+    taken := false;
+    for i: 0..ACKS-1 do
+      if i < nacks then
+        if acks[i].tag = t then taken := true; end;
+      end;
+    end;
+    if taken & tag = t & t < ACKS - 1 then tag := t + 1; end;
+  end;
+  acks[nacks].kind := k;
+  acks[nacks].q := q;
+  acks[nacks].p := p;
+  acks[nacks].tag := tag;
+  acks[nacks].behind := issue_pending(q);
+  nacks := nacks + 1;
+end;
+
 ruleset q: qp_t do
 
   -- coalesced ACK of everything on the wire
   rule "ACK"
-    nacks < ACKS & una[q] < wire[q] & !rtx_error[q]
+    nacks < ACKS & table[q].una < wire[q] & !table[q].failed
   ==>
   begin
-    acks[nacks].kind := A_ACK;
-    acks[nacks].q := q;
-    acks[nacks].p := wire[q] - 1;
-    nacks := nacks + 1;
+    push_ack(A_ACK, q, wire[q] - 1);
   end;
 
   -- sequence NAK at the oldest or the newest PSN on the wire
   rule "NAK oldest"
-    nacks < ACKS & una[q] < wire[q] & !rtx_error[q] & events < EVENTS
+    nacks < ACKS & table[q].una < wire[q] & !table[q].failed & events < EVENTS
   ==>
   begin
     events := events + 1;
-    acks[nacks].kind := A_NAK;
-    acks[nacks].q := q;
-    acks[nacks].p := una[q];
-    nacks := nacks + 1;
+    push_ack(A_NAK, q, table[q].una);
   end;
 
   rule "NAK newest"
-    nacks < ACKS & una[q] + 1 < wire[q] & !rtx_error[q] & events < EVENTS
+    nacks < ACKS & table[q].una + 1 < wire[q] & !table[q].failed & events < EVENTS
   ==>
   begin
     events := events + 1;
-    acks[nacks].kind := A_NAK;
-    acks[nacks].q := q;
-    acks[nacks].p := wire[q] - 1;
-    nacks := nacks + 1;
+    push_ack(A_NAK, q, wire[q] - 1);
   end;
 
   rule "fatal NAK"
-    nacks < ACKS & una[q] < wire[q] & !rtx_error[q] & events < EVENTS
+    nacks < ACKS & table[q].una < wire[q] & !table[q].failed & events < EVENTS
   ==>
   begin
     events := events + 1;
-    acks[nacks].kind := A_FATAL;
-    acks[nacks].q := q;
-    acks[nacks].p := una[q];
-    nacks := nacks + 1;
+    push_ack(A_FATAL, q, table[q].una);
   end;
 
   rule "MODIFY to ERROR"
@@ -1064,7 +1699,7 @@ end;
 
 invariant "credits conserved"
   free + chan.credit + pipeline_credits()
-    + (context(0) - una[0]) + (context(1) - una[1]) = CREDITS;
+    + (context(0) - table[0].una) + (context(1) - table[1].una) = CREDITS;
 
 function packets(q: qp_t): 0..GRANTS+3;
 var n: 0..GRANTS+3;
@@ -1083,6 +1718,9 @@ end;
 
 invariant "one packet per QP between grant and check-in"
   forall q: qp_t do packets(q) <= 1 & (packets(q) = 0 | busy[q]) end;
+
+invariant "tracking lists and free list hold every entry once"
+  pool_partitioned();
 
 liveness "every WQE completes"
   forall q: qp_t do done_wqe[q] = posted(q) end;
