@@ -246,7 +246,7 @@ The properties are listed in the following table.
 |                                         | PSN add up to the total at all times                          |
 +-----------------------------------------+---------------------------------------------------------------+
 | hold bound                              | a retransmit hold's acknowledgement reaches the retransmit    |
-|                                         | unit within 18 cycles of the cycle in which it asked, and a   |
+|                                         | unit within 15 cycles of the cycle in which it asked, and a   |
 |                                         | register hold's acknowledgement reaches the registers within  |
 |                                         | 14 cycles                                                     |
 +-----------------------------------------+---------------------------------------------------------------+
@@ -274,7 +274,8 @@ The properties are listed in the following table.
 | progress                                | from every state, every WQE can still complete (liveness)     |
 +-----------------------------------------+---------------------------------------------------------------+
 
-Both bounds are tight, since the model fails with 17 and 13. The longest case is a hold that arrives in the
+Both bounds are tight at this size, since the model fails with 14 and 13. With three credits and a 2-packet
+Send the retransmit bound is 18. The longest case is a hold that arrives in the
 cycle in which the last picker stage grants the QP a Read request that ends its WQE. The request asks for
 credits, checks in, and its release is applied before busy clears. The HOLD_ACK then passes the grant FIFO,
 the three segmenter stages and the issue record FIFO. The RTL's bound is derived in section 3.5.
@@ -561,3 +562,28 @@ cancelled, that record escapes. The model found it walking, retiring its message
 it removed the waiting NAK from the head of the ACK queue in its place. The cancel must therefore also remove
 the record picked in the NAK's DECIDE cycle, as the model does. Blocking ACK picks while a NAK is in DECIDE
 would work as well.
+
+5.12 Configuration records and issue records
+--------------------------------------------
+
+The architecture stops issue records while a configuration record waits. A MODIFY to ERROR or RESET reaches
+the retransmit unit as a configuration record, which first takes its own hold (section 5.9), and the HOLD_ACK
+comes through the issue record queue. If issue records stop as soon as the configuration record is at the
+head of its queue, an issue record queued ahead of the HOLD_ACK is never picked. The model found this with an
+issue record of QP 0 held back by an ACK record of QP 0 in the pipeline when software moved QP 0 to error. The
+hold was never acknowledged. The model therefore stops issue records only once the configuration record's QP
+is held and the record waits for the pipeline to empty, and the architecture must say the same.
+
+5.13 Read error queue
+---------------------
+
+The payload streamer reports a failed packet into the retransmit unit's read error queue (4 entries) and
+waits while the queue and its output register are full. The retransmit unit holds each failing QP in turn,
+and the hold's HOLD_ACK passes the segmenter behind request packets whose DMA commands need reorder buffer
+regions, which only the streamer frees. Neither model has the payload path, so this was run at the top level.
+19 QPs at MTU 4,096 were used. QPs 1 to 7 each posted a 4,096-byte Write whose payload read fails, then a good
+one, and QPs 8 to 19 each posted four 4,096-byte Writes, with host read latency 300 cycles and the MAC always
+ready. QP 1 moved to error, and then the streamer waited to report QP 7 while the queue held QPs 2 to 6. No
+further hold was acknowledged and no frame left the block for 20,000 cycles. The same run with 6 failing
+QPs completed. A failed packet must therefore be reported without waiting on the hold of another QP, for
+example by a pending bit per QP in the retransmit unit in place of the queue.

@@ -31,7 +31,7 @@ const
   POOL       : 3;    -- tracking entries
   WRITE_LAG  : 6;    -- cycles a check-in write waits for the RAM port
   WALK_EXTRA : 2;    -- cycles in W beyond one per entry decided
-  RTX_BOUND  : 18;   -- cycles from a retransmit hold to its acknowledgement
+  RTX_BOUND  : 15;   -- cycles from a retransmit hold to its acknowledgement
   REGS_BOUND : 14;   -- the same for a register hold
 
 -- =============================================================================
