@@ -145,8 +145,9 @@ entries are linked from a free head. The table and the link RAM have one read an
 has one port. A row is read in P and reaches C in the next cycle, so a row written in the cycle of its read is
 reported as a hazard, and every row write must find the row exactly as its record read it, since nothing
 forwards a row. The walk reads an entry and its link in one cycle, registers the entry in the next and decides
-on it in the one after, reading ahead one entry per cycle. ACK records carry a tag, and a record completes only
-from the head of the ACK queue.
+on it in the one after, reading ahead one entry per cycle. It stops on an entry that is not retired, on one
+that ends exactly at the acknowledged PSN, or at the end of the list, and n counts the entries it decided on.
+ACK records carry a tag, and a record completes only from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -385,19 +386,27 @@ store port and the check-in queue were counted from the RTL.
 ==========
 
 The runs are listed in the following table. They used eight threads on a shared machine, so times vary, and
-a full run of both models took about two minutes with the C compilation. Every cover point in both models was reached.
+a full run of both models took about two and a quarter minutes with the C compilation. Every cover point in
+both models was reached.
 
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | Run                           | States       | Rules fired | Time    | Result                           |
 +===============================+==============+=============+=========+==================================+
-| message model (``make model``)| 794,895      | 2,929,521   | 29 s    | no error                         |
+| message model (``make model``)| 794,895      | 2,929,521   | 27 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 842,518      | 2,345,501   | 52 s    | no error                         |
+| pipeline model (``make        | 764,967      | 2,072,301   | 63 s    | no error                         |
 | model``)                      |              |             |         |                                  |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| pipeline model with 3 credits | 2,568,467    | 6,935,121   | 243 s   | no error, retransmit hold bound  |
+| and a 2-packet Send (not part |              |             |         | 18                               |
+| of ``make model``)            |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | message model with 3 faults   | 8,397,280    | 35,718,629  | 543 s   | no error                         |
 | (not part of ``make model``)  |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
+
+The run with three credits took 243 s here but over 480 s on a more heavily loaded machine, which is why
+``make model`` runs the smaller size.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
@@ -435,6 +444,31 @@ again, one at a time. Each model then failed as listed in the following table.
 +-----------------------------------------------------------+---------------------------------------------------+
 | issue records drained while a hold waits                  | hold not acknowledged within the bound            |
 +-----------------------------------------------------------+---------------------------------------------------+
+| ACK record waits until no stage holds its QP              | row read in the cycle of its write                |
++-----------------------------------------------------------+---------------------------------------------------+
+| ACK record waits while an issue record of its QP is       | ACK record applied before an issue record queued  |
+| queued                                                    | ahead of it                                       |
++-----------------------------------------------------------+---------------------------------------------------+
+| no issue record picked while C holds one                  | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue record picked only with the ports free in this      | two tracking pool accesses in one cycle           |
+| cycle and the next                                        |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| walk read deferred for an extend's pool write             | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| cancel of the record picked in a passing NAK's DECIDE     | ACK record completed out of order or twice (5.11) |
+| cycle                                                     |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue records picked while a configuration record waits   | hold not acknowledged within the bound (5.12)     |
+| for its hold                                              |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+
+The pipeline rows down to the issue records drained during a hold were run before the record pipeline was
+added. Two rules of the
+architecture were taken out without a failure, because the model has only two QPs. An ACK record picked while
+B is full would need a third QP, since B, W and the new record would all hold different QPs. A recovery job
+or flush record that did not wait for an empty pipeline still found it empty, because ACK records stop while
+one waits and the hold takes longer than the pipeline needs to drain.
 
 5. Findings and decisions
 =========================
