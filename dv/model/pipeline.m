@@ -760,7 +760,18 @@ var s: stage_t;
 begin
   if !stage_f.full then return; end;
   s := stage_f;
+
+  -- The record in C read the row before this write, so F waits a cycle.
+  if stage_c.full & stage_c.q = s.q then
+    cover "F waits for a record of its QP in C" true;
+    return;
+  end;
+
   write_row(s.q, f_new, s.row, row_written);
+  if stage_b.full & stage_b.q = s.q then
+    cover "row forwarded from F to B" true;
+    stage_b.row := f_new;
+  end;
   splice(f_chain, f_first, f_last, link_written);
   chan.credit := chan.credit + f_new.una - s.row.una;
   if s.job = J_ACK then
@@ -792,6 +803,9 @@ begin
   switch phase
   case W_DECIDE:
     w_cycles := 1;
+    -- A walk starts only once F is empty or finishing, and the pick rules
+    -- keep B empty in the cycle before F waits, so DECIDE never has to wait.
+    assert !(walk_starts(s) & stage_f.full) "walk starts while F waits";
     if s.job = J_ACK then
       assert s.ack.behind = 0 "ACK record applied before an issue record queued ahead of it";
       if walk_starts(s) then
@@ -841,6 +855,8 @@ begin
       end;
     end;
     if stop then
+      assert !stage_f.full "walk stops while F is taken";
+
       -- An extend's pool write at C can defer the first read by one cycle.
       if w_deferred then
         assert w_cycles <= w_decided + WALK_EXTRA + 1 "deferred walk took more than n + 3 cycles in W";
@@ -987,8 +1003,7 @@ begin
   -- ACK record, the first one not picked yet
   elsif picked < nacks & !waiting & !head_waits & !sb.full & !(sc.full & sc.job != J_ISSUE) then
     a := acks[picked];
-    if !issue_queued(a.q) & !holds(sc, a.q) & !holds(sb, a.q) & !holds(sw, a.q)
-       & !holds(sf, a.q) then
+    if !issue_queued(a.q) & !holds(sc, a.q) & !holds(sb, a.q) then
       picked := picked + 1;
       s.full := true;
       s.job := J_ACK;
@@ -997,12 +1012,15 @@ begin
     end;
   end;
 
-  -- every picked record reads its row
+  -- Every picked record reads its row. A read in the cycle of F's write of
+  -- the same row returns the old row, and C takes the row F keeps instead,
+  -- which is what the table holds here.
   if s.full then
-    if row_written then
-      assert written_q != s.q "row read in the cycle of its write";
-    end;
     assert !stage_c.full "C still taken at a pick";
+    if row_written & written_q = s.q then
+      assert s.job = J_ACK "row read in the cycle of its write";
+      cover "row forwarded from F to C" true;
+    end;
     s.row := table[s.q];
     stage_c := s;
   end;
@@ -1060,8 +1078,8 @@ begin
   finish_cycle(row_written, link_written);
   walk_stage(c, defer, pool_used, row_written, link_written, nak_pass);
 
-  -- B moves on once W is free
-  if stage_b.full & !stage_w.full then
+  -- B moves on once W is free and no older record of its QP is in W or F
+  if stage_b.full & !stage_w.full & !holds(sw, stage_b.q) & !holds(sf, stage_b.q) then
     stage_w := stage_b;
     phase := W_DECIDE;
     empty_stage(stage_b);
