@@ -257,6 +257,8 @@ var
   f_first    : ptr_t;
   f_last     : ptr_t;
   written_q  : qp_t;                           -- row written this cycle
+  overwritten : row_t;                         -- its row before the write
+  written_by_f : boolean;                      -- written by F
 
   -- registers
   regs       : regs_state_t;
@@ -382,6 +384,7 @@ begin
   assert rows_equal(table[q], seen) "row written back over an update it did not read";
   written := true;
   written_q := q;
+  overwritten := table[q];
   table[q] := r;
 end;
 
@@ -768,6 +771,7 @@ begin
   end;
 
   write_row(s.q, f_new, s.row, row_written);
+  written_by_f := true;
   if stage_b.full & stage_b.q = s.q then
     cover "row forwarded from F to B" true;
     stage_b.row := f_new;
@@ -1017,11 +1021,14 @@ begin
   -- which is what the table holds here.
   if s.full then
     assert !stage_c.full "C still taken at a pick";
-    if row_written & written_q = s.q then
-      assert s.job = J_ACK "row read in the cycle of its write";
-      cover "row forwarded from F to C" true;
-    end;
     s.row := table[s.q];
+    if row_written & written_q = s.q then
+      if written_by_f & s.job = J_ACK then
+        cover "row forwarded from F to C" true;
+      else
+        s.row := overwritten;
+      end;
+    end;
     stage_c := s;
   end;
 end;
@@ -1074,6 +1081,8 @@ begin
   link_written := false;
   nak_pass := false;
   undefine written_q;
+  undefine overwritten;
+  written_by_f := false;
 
   finish_cycle(row_written, link_written);
   walk_stage(c, defer, pool_used, row_written, link_written, nak_pass);
@@ -1110,6 +1119,8 @@ begin
     picked := 0;
   end;
   undefine written_q;
+  undefine overwritten;
+  written_by_f := false;
 end;
 -- =============================================================================
 -- Prefetch
@@ -1568,6 +1579,8 @@ begin
   undefine f_first;
   undefine f_last;
   undefine written_q;
+  undefine overwritten;
+  written_by_f := false;
   regs := RG_IDLE;
   undefine regs_q;
   flush_req := false;
