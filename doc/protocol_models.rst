@@ -142,9 +142,10 @@ section 4.2) with its five stages P, C, B, W and F and exactly the pick rules an
 The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the list head, tail and
 count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked per QP, and free
 entries are linked from a free head. The table and the link RAM have one read and one write port, and the pool
-has one port. A row is read in P and reaches C in the next cycle, so a row written in the cycle of its read is
-reported as a hazard, and every row write must find the row exactly as its record read it, since nothing
-forwards a row. The walk reads an entry and its link in one cycle, registers the entry in the next and decides
+has one port. A row is read in P and reaches C in the next cycle. F forwards the row it writes to a record of
+the same QP in B, and to one read in F's own cycle, which takes the written row in C. F waits while C holds a
+record of its QP, and a record in B waits while one of its QP is in W or F. Every row write must find the row
+exactly as its record read it or had it forwarded. The walk reads an entry and its link in one cycle, registers the entry in the next and decides
 on it in the one after, reading ahead one entry per cycle. It stops on an entry that is not retired, on one
 that ends exactly at the acknowledged PSN, or at the end of the list, and n counts the entries it decided on.
 ACK records carry a tag, and a record completes only from the head of the ACK queue.
@@ -252,9 +253,9 @@ The properties are listed in the following table.
 |                                         | 14 cycles                                                     |
 +-----------------------------------------+---------------------------------------------------------------+
 | record data                             | every QP table write finds the row exactly as its record read |
-|                                         | it, no row is read in the cycle of its write, and no port of  |
-|                                         | the table, the pool or the link RAM takes two accesses in one |
-|                                         | cycle                                                         |
+|                                         | it or had it forwarded, only an ACK record reads a row in the |
+|                                         | cycle of its write, and no port of the table, the pool or the |
+|                                         | link RAM takes two accesses in one cycle                      |
 +-----------------------------------------+---------------------------------------------------------------+
 | tracking pool                           | every entry is in exactly one QP list or the free list, and   |
 |                                         | each list's tail matches its row (invariant)                  |
@@ -386,15 +387,15 @@ store port and the check-in queue were counted from the RTL.
 ==========
 
 The runs are listed in the following table. They used eight threads on a shared machine, so times vary, and
-a full run of both models took about two and a quarter minutes with the C compilation. Every cover point in
+a full run of both models took about two and a half minutes with the C compilation. Every cover point in
 both models was reached.
 
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | Run                           | States       | Rules fired | Time    | Result                           |
 +===============================+==============+=============+=========+==================================+
-| message model (``make model``)| 794,895      | 2,929,521   | 27 s    | no error                         |
+| message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 764,967      | 2,072,301   | 63 s    | no error                         |
+| pipeline model (``make        | 805,794      | 2,171,444   | 83 s    | no error                         |
 | model``)                      |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | pipeline model with 3 credits | 2,568,467    | 6,935,121   | 243 s   | no error, retransmit hold bound  |
@@ -444,7 +445,13 @@ again, one at a time. Each model then failed as listed in the following table.
 +-----------------------------------------------------------+---------------------------------------------------+
 | issue records drained while a hold waits                  | hold not acknowledged within the bound            |
 +-----------------------------------------------------------+---------------------------------------------------+
-| ACK record waits until no stage holds its QP              | row read in the cycle of its write                |
+| ACK record waits while C or B holds its QP                | row written back over an update it did not read   |
++-----------------------------------------------------------+---------------------------------------------------+
+| F waits while C holds a record of its QP                  | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| F forwards its row to B                                   | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| B waits while W or F holds its QP                         | completion out of order or repeated               |
 +-----------------------------------------------------------+---------------------------------------------------+
 | ACK record waits while an issue record of its QP is       | ACK record applied before an issue record queued  |
 | queued                                                    | ahead of it                                       |
@@ -583,8 +590,8 @@ n + 3. An ACK record of QP 1 is picked while a Read extension of QP 0 is queued.
 record is in B, W and F are empty and the walk has nothing to read, so the extension is picked. One cycle later
 the ACK record enters DECIDE in the cycle in which the extension writes the pool at C, and the walk defers its
 first read. Only the first read can be deferred, because no issue record is picked while the walk has an entry
-to read, so a walk takes at most n + 3 cycles in W. The figure for the ACK path in the interface specification
-must allow for the extra cycle.
+to read, so a walk takes at most n + 3 cycles in W, and a record of another QP can follow 4 cycles after it
+instead of 3. The figures for the ACK path in the interface specification must allow for the extra cycle.
 
 5.11 Records picked in the DECIDE cycle of a NAK
 ------------------------------------------------
@@ -594,8 +601,8 @@ and C free of ACK records in that cycle, but P can pick the next ACK record of a
 since the NAK's wait for its hold is not yet registered. If only the records standing in B and C are
 cancelled, that record escapes. The model found it walking, retiring its message and completing at F, where
 it removed the waiting NAK from the head of the ACK queue in its place. The cancel must therefore also remove
-the record picked in the NAK's DECIDE cycle, as the model does. Blocking ACK picks while a NAK is in DECIDE
-would work as well.
+the record picked in the NAK's DECIDE cycle, as the model does, and the architecture must say so. The same
+holds for an ACK record that stays at F for an implied sequence error.
 
 5.12 Configuration records and issue records
 --------------------------------------------
@@ -605,8 +612,9 @@ the retransmit unit as a configuration record, which first takes its own hold (s
 comes through the issue record queue. If issue records stop as soon as the configuration record is at the
 head of its queue, an issue record queued ahead of the HOLD_ACK is never picked. The model found this with an
 issue record of QP 0 held back by an ACK record of QP 0 in the pipeline when software moved QP 0 to error. The
-hold was never acknowledged. The model therefore stops issue records only once the configuration record's QP
-is held and the record waits for the pipeline to empty, and the architecture must say the same.
+hold was never acknowledged. The rule must apply only to configuration records that are not moves. The
+model also stops issue records while a move's QP is held and the record waits for the pipeline to empty,
+which is harmless either way, because the record is picked in the first cycle in which the pipeline is empty.
 
 5.13 Read error queue
 ---------------------
