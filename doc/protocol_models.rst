@@ -137,18 +137,19 @@ checks in. The QP context RAM has its checkout buffer, and the prefetch unit kee
 applies releases and flushes.
 
 The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
-flush record), the hold of the QP under recovery, and the record pipeline of the architecture (Microarchitecture,
-section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard rules stated there.
-The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the list head, tail and
-count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked per QP, and free
-entries are linked from a free head. The table and the link RAM have one read and one write port, and the pool
-has one port. A row is read in P and reaches C in the next cycle. F forwards the row it writes to a record of
-the same QP in B, and to one read in F's own cycle, which takes the written row in C. F waits while C holds a
-record of its QP, and a record in B waits while one of its QP is in W or F. Every row write must find the row
-exactly as its record read it or had it forwarded. The walk reads an entry and its link in one cycle, registers the entry in the next and decides
-on it in the one after, reading ahead one entry per cycle. It stops on an entry that is not retired, on one
-that ends exactly at the acknowledged PSN, or at the end of the list, and n counts the entries it decided on.
-ACK records carry a tag, and a record completes only from the head of the ACK queue.
+flush record), the hold of the QP under recovery, and the record pipeline of the architecture
+(Microarchitecture, section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard
+rules stated there. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
+list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked
+per QP, and free entries are linked from a free head. The table and the link RAM have one read and one write
+port, and the pool has one port. A row is read in P and reaches C in the next cycle. F forwards the row it
+writes to a record of the same QP in B, and to one read in F's own cycle, which takes the written row in C. F
+waits while C holds a record of its QP, and a record in B waits while one of its QP is in W or F. Every row
+write must find the row exactly as its record read it or had it forwarded. The walk reads an entry and its link
+in one cycle, registers the entry in the next and decides on it in the one after, reading ahead one entry per
+cycle. It stops on an entry that is not retired, on one that ends exactly at the acknowledged PSN, or at the
+end of the list, and n counts the entries it decided on. ACK records carry a tag, and a record completes only
+from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -623,7 +624,7 @@ The payload streamer reports a failed packet into the retransmit unit's read err
 waits while the queue and its output register are full. The retransmit unit holds each failing QP in turn,
 and the hold's HOLD_ACK passes the segmenter behind request packets whose DMA commands need reorder buffer
 regions, which only the streamer frees. Neither model has the payload path, so this was run at the top level.
-19 QPs at MTU 4,096 were used. QPs 1 to 7 each posted a 4,096-byte Write whose payload read fails, then a good
+The run used 19 QPs at MTU 4,096. QPs 1 to 7 each posted a 4,096-byte Write whose payload read fails, then a good
 one, and QPs 8 to 19 each posted four 4,096-byte Writes, with host read latency 300 cycles and the MAC always
 ready. QP 1 moved to error, and then the streamer waited to report QP 7 while the queue held QPs 2 to 6. No
 further hold was acknowledged and no frame left the block for 20,000 cycles. The same run with 6 failing
