@@ -399,7 +399,7 @@ both models was reached.
 | pipeline model (``make        | 805,794      | 2,171,444   | 83 s    | no error                         |
 | model``)                      |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model with 3 credits | 2,568,467    | 6,935,121   | 243 s   | no error, retransmit hold bound  |
+| pipeline model with 3 credits | 2,764,601    | 7,424,359   | 259 s   | no error, retransmit hold bound  |
 | and a 2-packet Send (not part |              |             |         | 18                               |
 | of ``make model``)            |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
@@ -407,8 +407,8 @@ both models was reached.
 | (not part of ``make model``)  |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 
-The run with three credits took 243 s here but over 480 s on a more heavily loaded machine, which is why
-``make model`` runs the smaller size.
+The run with three credits is close to five minutes and took over eight on a more heavily loaded machine,
+which is why ``make model`` runs the smaller size.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
