@@ -407,8 +407,8 @@ both models was reached.
 | (not part of ``make model``)  |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 
-The run with three credits is close to five minutes and took over eight on a more heavily loaded machine,
-which is why ``make model`` runs the smaller size.
+The run with three credits comes close to the five-minute limit on a shared machine, which is why
+``make model`` runs the smaller size.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
