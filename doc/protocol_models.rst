@@ -7,8 +7,9 @@ Recovery protocol models
 
 Go-back-N recovery is checked with two Rumur (Murphi) models. The message model follows the packets,
 acknowledgements and NAKs between the requester and a responder. The pipeline model follows the issue pipeline
-cycle by cycle, with the scheduler's bitmaps, the checkout buffer, the prefetch head, the issue record channel
-and the holds. Each model is small enough to be checked exhaustively in under five minutes, and each property
+and the retransmit unit's record pipeline cycle by cycle, with the scheduler's bitmaps, the checkout buffer,
+the prefetch head, the issue record channel, the retransmit QP table, the tracking pool and its links, and the
+holds. Each model is small enough to be checked exhaustively in under five minutes, and each property
 that fails gives a counterexample trace.
 
 ``make model`` runs both models outside CI. The files are listed in the following table.
@@ -133,8 +134,22 @@ The scheduler keeps has-work, busy and blocked bits and one held and one acknowl
 picker has two stages, and the last one rechecks eligibility, sets busy and takes a credit. A HOLD_ACK enters
 the grant FIFO ahead of new packet grants. The segmenter has checkout, Decide and Walk stages, and Walk also
 checks in. The QP context RAM has its checkout buffer, and the prefetch unit keeps each QP's head WQE and
-applies releases and flushes. The retransmit unit takes one record per cycle, configuration first, then issue
-records, then ACK records.
+applies releases and flushes.
+
+The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
+flush record), the hold of the QP under recovery, and the record pipeline of the architecture
+(Microarchitecture, section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard
+rules stated there. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
+list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked
+per QP, and free entries are linked from a free head. The table and the link RAM have one read and one write
+port, and the pool has one port. A row is read in P and reaches C in the next cycle. F forwards the row it
+writes to a record of the same QP in B, and to one read in F's own cycle, which takes the written row in C. F
+waits while C holds a record of its QP, and a record in B waits while one of its QP is in W or F. Every row
+write must find the row exactly as its record read it or had it forwarded. The walk reads an entry and its link
+in one cycle, registers the entry in the next and decides on it in the one after, reading ahead one entry per
+cycle. It stops on an entry that is not retired, on one that ends exactly at the acknowledged PSN, or at the
+end of the list, and n counts the entries it decided on. ACK records carry a tag, and a record completes only
+from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -162,6 +177,12 @@ table.
 +------------------------------------------------------+------------------------------------------------------+
 | issue record FIFO                                    | 2 entries                                            |
 +------------------------------------------------------+------------------------------------------------------+
+| record pipeline, P to C to B                         | 1 each                                               |
++------------------------------------------------------+------------------------------------------------------+
+| W for a walk over n entries                          | n + 2, or n + 3 when the first read is deferred      |
++------------------------------------------------------+------------------------------------------------------+
+| recovery steps after F (HEAD to TRUNC, then APPLY)   | 1 and 1, then RELEASE waits for the flush handshake  |
++------------------------------------------------------+------------------------------------------------------+
 
 The check-in write is held back for six cycles to stand for port contention. That is longer than the four
 cycles from a check-in to the next checkout of the same QP, so the checkout buffer's bypass is used.
@@ -176,17 +197,27 @@ The model's sizes are listed in the following table.
 +===========================+=============================================================================+
 | QPs                       | 2                                                                           |
 +---------------------------+-----------------------------------------------------------------------------+
-| QP 0 WQEs                 | a 2-packet Send, then a 2-response Read                                     |
+| QP 0 WQEs                 | a 1-packet Send, then a 2-response Read                                     |
 +---------------------------+-----------------------------------------------------------------------------+
 | QP 1 WQEs                 | a 1-packet Send                                                             |
 +---------------------------+-----------------------------------------------------------------------------+
-| PSN credits               | 3                                                                           |
+| PSN credits               | 2                                                                           |
++---------------------------+-----------------------------------------------------------------------------+
+| tracking entries          | 3, every message and Read request of the workload                           |
++---------------------------+-----------------------------------------------------------------------------+
+| issue record FIFO         | 2 entries                                                                   |
++---------------------------+-----------------------------------------------------------------------------+
+| configuration record FIFO | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
 | recovery events per run   | 2, each a sequence NAK (at the oldest or newest PSN on the wire), a fatal   |
 |                           | NAK or a MODIFY to ERROR                                                    |
 +---------------------------+-----------------------------------------------------------------------------+
 | ACK record FIFO           | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
+
+With two credits the Read is still cut into two requests when the Send holds a credit, so the Read extension,
+a walk over two entries and a rewind inside a Read are all reached. The size of the issue pipeline model before
+the record pipeline was added (a 2-packet Send and three credits) is run outside ``make model`` (section 4).
 
 3.3 Properties
 --------------
@@ -218,19 +249,39 @@ The properties are listed in the following table.
 |                                         | PSN add up to the total at all times                          |
 +-----------------------------------------+---------------------------------------------------------------+
 | hold bound                              | a retransmit hold's acknowledgement reaches the retransmit    |
-|                                         | unit within 18 cycles of the cycle in which it asked, and a   |
+|                                         | unit within 15 cycles of the cycle in which it asked, and a   |
 |                                         | register hold's acknowledgement reaches the registers within  |
 |                                         | 14 cycles                                                     |
++-----------------------------------------+---------------------------------------------------------------+
+| record data                             | every QP table write finds the row exactly as its record read |
+|                                         | it or had it forwarded, only an ACK record reads a row in the |
+|                                         | cycle of its write, and no port of the table, the pool or the |
+|                                         | link RAM takes two accesses in one cycle                      |
++-----------------------------------------+---------------------------------------------------------------+
+| tracking pool                           | every entry is in exactly one QP list or the free list, and   |
+|                                         | each list's tail matches its row (invariant)                  |
++-----------------------------------------+---------------------------------------------------------------+
+| record order                            | ACK records complete from the head of their queue in arrival  |
+|                                         | order, and an ACK record reaches DECIDE only after every      |
+|                                         | issue record of its QP queued before it has been applied      |
++-----------------------------------------+---------------------------------------------------------------+
+| recovery ownership                      | a recovery move runs only while its QP is held with no packet |
+|                                         | in flight and no other record in the pipeline, and every      |
+|                                         | HOLD_ACK taken is one that the unit waits for                 |
++-----------------------------------------+---------------------------------------------------------------+
+| walk time                               | a walk over n entries leaves W within n + 2 cycles, or n + 3  |
+|                                         | when its first read was deferred                              |
++-----------------------------------------+---------------------------------------------------------------+
+| tracking entries                        | no issue record waits for a free entry                        |
 +-----------------------------------------+---------------------------------------------------------------+
 | progress                                | from every state, every WQE can still complete (liveness)     |
 +-----------------------------------------+---------------------------------------------------------------+
 
-Both bounds are tight, since the model fails with 17 and 13. The longest case is a hold that arrives in the
+Both bounds are tight at this size, since the model fails with 14 and 13. With three credits and a 2-packet
+Send the retransmit bound is 18. The longest case is a hold that arrives in the
 cycle in which the last picker stage grants the QP a Read request that ends its WQE. The request asks for
 credits, checks in, and its release is applied before busy clears. The HOLD_ACK then passes the grant FIFO,
-the three segmenter stages and the issue record FIFO. In the RTL the bound is the same sum with the RTL's own
-latencies, plus the segmenter time of every grant that can wait ahead of the HOLD_ACK in the grant FIFO. It
-holds only while the segmenter's outputs and the completion writer are not stalled.
+the three segmenter stages and the issue record FIFO. The RTL's bound is derived in section 3.5.
 
 3.4 What it leaves out
 ----------------------
@@ -238,25 +289,126 @@ holds only while the segmenter's outputs and the completion writer are not stall
 The pipeline model leaves out PSN wrap, the window rules and the responder, which the message model covers,
 and the payload path, the header builder and the closer, so that a packet leaves at check-in. It has no RNR
 NAK or timeout of its own, since both act as a sequence NAK here, no read error, QP reset, WQE fetch other
-than the refetch after a flush, weighted round robin or round bookkeeping, and no tracking pool limit.
+than the refetch after a flush, and no weighted round robin or round bookkeeping.
+
+In the record pipeline, ACK records also cover Read responses, so there are no READ_RSP records, no implied
+sequence error and no ACK record that stays at F. The ACK window is clamped at the live PSN as in the issue
+pipeline. The replay state, retry counts, the copy rule, ``max_rd`` and the Read gate, timer expiries and the
+timer command queue, the completion writer and a full CQ are left out, so F never waits. The recovery steps
+HEAD, SEARCH, CTX and TRUNC take one cycle together, and APPLY cuts the list and writes the row at once, which
+is safe only because a recovery job runs alone. The pool has just the entries the workload can use, so the
+rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
+that it is not.
+
+3.5 Hold acknowledgement bound in the RTL
+-----------------------------------------
+
+The bound follows the same path through the RTL's own stages. It counts cycles as the top-level check does,
+leaving out every cycle in which a segmenter output (header descriptor, DMA command, inline beat, issue
+record) or the completion path is stalled. In an idle block a HOLD_ACK reaches the segmenter's issue record
+output 12 counted cycles after the hold request: 1 to the held bit, 2 in the acknowledgement picker, 1 into
+the grant FIFO, 2 through the token queue and its skid buffer, 1 in Decide, and 5 through the walk queue,
+preparation, start queue, walk and the retire join.
+
+Tokens leave the segmenter in grant order, and the walk handles one token at a time, so the HOLD_ACK waits
+for the walk of every token ahead of it. The walk time of one token is listed in the following table.
+
++------------------------------------------------------------+--------+
+| Token                                                      | Cycles |
++============================================================+========+
+| request packet with 14 SGEs                                | 41     |
++------------------------------------------------------------+--------+
+| Read response packet of 4,096 bytes                        | 9      |
++------------------------------------------------------------+--------+
+| HOLD_ACK, ACK or Read request                              | 1      |
++------------------------------------------------------------+--------+
+
+A host read ends at every SGE end and at every 512-byte host address boundary. An SGE of at least 2 bytes
+that starts on the last byte of a 512-byte block takes two reads, so 14 such SGEs take 28 reads and the rest
+of a 4,096-byte packet adds 7 more. The walk holds two SGEs per WQE beat, and moving on from an odd SGE that
+is not the last waits for the next beat, one cycle when the SGE takes two reads and two when it takes one.
+Either way the six odd SGEs before the last add 6 cycles to the 35 reads, which gives 41. A 4,096-byte Read response from an unaligned address
+spans 9 blocks of 512 bytes.
+
+Between the grant FIFO and the retire join the segmenter holds at most the tokens listed in the following
+table.
+
++-------------------------------------------+--------+------------------------------------------------+
+| Place                                     | Tokens | Limit                                          |
++===========================================+========+================================================+
+| grant FIFO                                | 2      | depth                                          |
++-------------------------------------------+--------+------------------------------------------------+
+| token queue, skid buffer, context reads   | 8      | context words in flight (``SEG_CTX``)          |
++-------------------------------------------+--------+------------------------------------------------+
+| Decide                                    | 1      | one stage                                      |
++-------------------------------------------+--------+------------------------------------------------+
+| walk, up to the retire join               | 4      | side queue depth (``SEG_SIDE``)                |
++-------------------------------------------+--------+------------------------------------------------+
+
+Of these 15 tokens at most 10 are request packets, since a packet holds a WQE staging entry (8) from the
+front end to the end of its walk, and 2 more can wait in the grant FIFO. The rest are response packets.
+
+The hold request can arrive just after the held QP's own packet was granted. Its busy bit clears only at its
+check-in, which for a packet that does not end its WQE follows its walk, so the picker sees the QP idle only
+after every token ahead of that packet has been walked. By then the scheduler has filled the segmenter again
+with grants of other QPs, and the HOLD_ACK enters the grant FIFO behind them. The sum is listed in the
+following table.
+
++------------------------------------------------------------------+------------------------------+--------+
+| Step                                                             | Count                        | Cycles |
++==================================================================+==============================+========+
+| hold request to the held bit                                     |                              | 1      |
++------------------------------------------------------------------+------------------------------+--------+
+| tokens up to and including the held QP's packet                  | 10 x 41 + 5 x 9              | 455    |
++------------------------------------------------------------------+------------------------------+--------+
+| retire join, check-in queue, context store port, busy clear,     |                              | 9      |
+| acknowledgement picker and grant FIFO push                       |                              |        |
++------------------------------------------------------------------+------------------------------+--------+
+| tokens granted between that packet and the HOLD_ACK              | 9 x 41 + 5 x 9               | 414    |
++------------------------------------------------------------------+------------------------------+--------+
+| HOLD_ACK walk, retire join and issue record FIFO                 |                              | 3      |
++------------------------------------------------------------------+------------------------------+--------+
+| retransmit hold                                                  |                              | 882    |
++------------------------------------------------------------------+------------------------------+--------+
+
+A register hold is acknowledged from the picker, so it skips the second group of tokens. It can instead wait
+behind a retransmit hold's acknowledgement that the picker is offering to a full grant FIFO, at most one
+packet walk (41) plus 2 cycles, which gives 1 + 455 + 9 + 43 + 1 = 509 cycles.
+
+With one SGE per packet a request packet walks in 9 cycles, and the retransmit bound becomes
+1 + 135 + 9 + 126 + 3 = 274 cycles. All three figures are above the 96 cycles that the top level asserts, so that check can fail on legal
+traffic. The present tests do not reach it, because the header and DMA backpressure of long packets is not
+counted and none of them sends many fragmented packets of other QPs during a hold. A top-level run with 12
+QPs, each posting twelve 28-byte Sends of 14 SGEs of 2 bytes that start on the last byte of a 512-byte block,
+host read latency 4 cycles, the MAC always ready and one request lost on QP 12, failed the 96-cycle check.
+With the check's limit raised it measured 270 cycles for that hold. The acknowledgement picker, the context
+store port and the check-in queue were counted from the RTL.
 
 4. Results
 ==========
 
 The runs are listed in the following table. They used eight threads on a shared machine, so times vary, and
-a full run of both models took about two minutes with the C compilation. Every cover point in both models was reached.
+a full run of both models took about two and a half minutes with the C compilation. Every cover point in
+both models was reached.
 
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | Run                           | States       | Rules fired | Time    | Result                           |
 +===============================+==============+=============+=========+==================================+
-| message model (``make model``)| 794,895      | 2,929,521   | 29 s    | no error                         |
+| message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 842,518      | 2,345,501   | 52 s    | no error                         |
+| pipeline model (``make        | 805,794      | 2,171,444   | 83 s    | no error                         |
 | model``)                      |              |             |         |                                  |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| pipeline model with 3 credits | 2,764,601    | 7,424,359   | 259 s   | no error, retransmit hold bound  |
+| and a 2-packet Send (not part |              |             |         | 18                               |
+| of ``make model``)            |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | message model with 3 faults   | 8,397,280    | 35,718,629  | 543 s   | no error                         |
 | (not part of ``make model``)  |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
+
+The run with three credits comes close to the five-minute limit on a shared machine, which is why
+``make model`` runs the smaller size.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
@@ -294,6 +446,37 @@ again, one at a time. Each model then failed as listed in the following table.
 +-----------------------------------------------------------+---------------------------------------------------+
 | issue records drained while a hold waits                  | hold not acknowledged within the bound            |
 +-----------------------------------------------------------+---------------------------------------------------+
+| ACK record waits while C or B holds its QP                | row written back over an update it did not read   |
++-----------------------------------------------------------+---------------------------------------------------+
+| F waits while C holds a record of its QP                  | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| F forwards its row to B                                   | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| B waits while W or F holds its QP                         | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| ACK record waits while an issue record of its QP is       | ACK record applied before an issue record queued  |
+| queued                                                    | ahead of it                                       |
++-----------------------------------------------------------+---------------------------------------------------+
+| no issue record picked while C holds one                  | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue record picked only with the ports free in this      | two tracking pool accesses in one cycle           |
+| cycle and the next                                        |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| walk read deferred for an extend's pool write             | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| cancel of the record picked in a passing NAK's DECIDE     | ACK record completed out of order or twice (5.11) |
+| cycle                                                     |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue records picked while a configuration record waits   | hold not acknowledged within the bound (5.12)     |
+| for its hold                                              |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+
+The pipeline rows down to the issue records drained during a hold were run before the record pipeline was
+added. Two rules of the
+architecture were taken out without a failure, because the model has only two QPs. An ACK record picked while
+B is full would need a third QP, since B, W and the new record would all hold different QPs. A recovery job
+or flush record that did not wait for an empty pipeline still found it empty, because ACK records stop while
+one waits and the hold takes longer than the pipeline needs to drain.
 
 5. Findings and decisions
 =========================
@@ -399,3 +582,51 @@ For a MODIFY to ERROR the registers hold the QP, write the state, block the QP a
 The retransmit unit then takes its own hold before the error move, so every issue record of the QP is applied
 before the flush starts. Without it an issue record still queued would land on a QP in error and leak a
 tracking entry.
+
+5.10 Deferred walk read
+-----------------------
+
+The architecture states that a walk over n entries takes n + 2 cycles in W. The model found a walk that took
+n + 3. An ACK record of QP 1 is picked while a Read extension of QP 0 is queued. In the next cycle the ACK
+record is in B, W and F are empty and the walk has nothing to read, so the extension is picked. One cycle later
+the ACK record enters DECIDE in the cycle in which the extension writes the pool at C, and the walk defers its
+first read. Only the first read can be deferred, because no issue record is picked while the walk has an entry
+to read, so a walk takes at most n + 3 cycles in W, and a record of another QP can follow 4 cycles after it
+instead of 3. The figures for the ACK path in the interface specification must allow for the extra cycle.
+
+5.11 Records picked in the DECIDE cycle of a NAK
+------------------------------------------------
+
+A NAK that passes its window check at DECIDE cancels the ACK records picked after it. The pick rules keep B
+and C free of ACK records in that cycle, but P can pick the next ACK record of another QP in the same cycle,
+since the NAK's wait for its hold is not yet registered. If only the records standing in B and C are
+cancelled, that record escapes. The model found it walking, retiring its message and completing at F, where
+it removed the waiting NAK from the head of the ACK queue in its place. The cancel must therefore also remove
+the record picked in the NAK's DECIDE cycle, as the model does, and the architecture must say so. The same
+holds for an ACK record that stays at F for an implied sequence error.
+
+5.12 Configuration records and issue records
+--------------------------------------------
+
+The architecture stops issue records while a configuration record waits. A MODIFY to ERROR or RESET reaches
+the retransmit unit as a configuration record, which first takes its own hold (section 5.9), and the HOLD_ACK
+comes through the issue record queue. If issue records stop as soon as the configuration record is at the
+head of its queue, an issue record queued ahead of the HOLD_ACK is never picked. The model found this with an
+issue record of QP 0 held back by an ACK record of QP 0 in the pipeline when software moved QP 0 to error. The
+hold was never acknowledged. The rule must apply only to configuration records that are not moves. The
+model also stops issue records while a move's QP is held and the record waits for the pipeline to empty,
+which is harmless either way, because the record is picked in the first cycle in which the pipeline is empty.
+
+5.13 Read error queue
+---------------------
+
+The payload streamer reports a failed packet into the retransmit unit's read error queue (4 entries) and
+waits while the queue and its output register are full. The retransmit unit holds each failing QP in turn,
+and the hold's HOLD_ACK passes the segmenter behind request packets whose DMA commands need reorder buffer
+regions, which only the streamer frees. Neither model has the payload path, so this was run at the top level.
+The run used 19 QPs at MTU 4,096. QPs 1 to 7 each posted a 4,096-byte Write whose payload read fails, then a good
+one, and QPs 8 to 19 each posted four 4,096-byte Writes, with host read latency 300 cycles and the MAC always
+ready. QP 1 moved to error, and then the streamer waited to report QP 7 while the queue held QPs 2 to 6. No
+further hold was acknowledged and no frame left the block for 20,000 cycles. The same run with 6 failing
+QPs completed. A failed packet must therefore be reported without waiting on the hold of another QP, for
+example by a pending bit per QP in the retransmit unit in place of the queue.
