@@ -648,6 +648,7 @@ class RequesterModel:
         live = self._live(qp)
         if qp.replay and not before(psn, live):
             if is_read_rsp:
+                self.counts["ack_drop_window"] += 1
                 return "drop_live"
             if is_nak and record.syndrome == SYN_SEQ:
                 self._acknowledge(qp, live, cycle, reload=False)
@@ -679,6 +680,7 @@ class RequesterModel:
         if record.syndrome == SYN_SEQ:
             if qp.copy_psn == psn:
                 qp.copies.append(psn)
+                self.counts["ack_drop_window"] += 1
                 return "copy"
             self._acknowledge(qp, psn, cycle, reload=False)
             self.counts["nak_seq"] += 1

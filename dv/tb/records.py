@@ -227,26 +227,8 @@ COUNTER_REGISTERS = {
 }
 
 
-def track_uncounted_drops(env):
-    """Count the records that the model drops without counting. Section 10.4 counts a NAK copy
-    dropped by the copy rule, and a READ_RSP at or past the live PSN during a replay, as window
-    drops, and the model returns those outcomes without a count."""
-    env.window_drops = 0
-    apply = env.model.on_record
-
-    def on_record(record, cycle=None):
-        action = apply(record, cycle)
-        if action in ("copy", "drop_live"):
-            env.window_drops += 1
-        return action
-
-    env.model.on_record = on_record
-
-
 def model_counts(env):
-    counts = dict(env.model.counts)
-    counts["ack_drop_window"] += getattr(env, "window_drops", 0)
-    return counts
+    return dict(env.model.counts)
 
 
 async def check_counters(env, wanted=None):

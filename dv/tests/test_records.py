@@ -37,7 +37,6 @@ from tb.records import (
     offer_together,
     psn_offsets,
     requests_between,
-    track_uncounted_drops,
     wait_sent,
 )
 from tb.system import wait_requests
@@ -51,7 +50,6 @@ PRESCALE = 16
 
 async def burst_env(dut, seed, **options):
     env = Env(dut, seed=seed, **options)
-    track_uncounted_drops(env)
     await env.start()
     await env.set_tick_prescale(PRESCALE)
     return env
