@@ -404,8 +404,16 @@ of each kind is listed in the following table.
 Counters are 32-bit, reset to zero and wrap. A NAK is counted by its kind when it is accepted, and a NAK that
 is dropped counts only as a drop. CNT_BYTES_LO and CNT_BYTES_HI form a 64-bit count of frame bytes from the
 Ethernet destination address through the ICRC. A read of CNT_BYTES_LO captures the high word, and a read of
-CNT_BYTES_HI returns the captured value, so software reads the low word first. The counters are listed in the
-following table.
+CNT_BYTES_HI returns the captured value, so software reads the low word first.
+
+Two counts depend on an order that the ports do not show. A sequence error NAK accepted before the QP_CMD
+write of a MODIFY to ERROR of its QP may act before the error move, and then it counts in CNT_NAK_SEQ and its
+discarded PSNs count in CNT_RETX although they are not sent again. It may also act after the move, and then
+it is dropped and counted only in CNT_ACK_DROP_STATE. During a replay, whether an ACK past the last request
+on the wire is cut back to the live PSN or acknowledges in full depends on check-in timing, so a later copy
+of it may or may not count in CNT_ACK_DROP_WINDOW.
+
+The counters are listed in the following table.
 
 +----------+-----------------------+---------------------------------------------------------------------+
 | Address  | Name                  | Counts                                                              |
