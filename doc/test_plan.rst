@@ -158,6 +158,14 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 | ``tests/test_small::test_small_message_rate``          | zero-length and 64-byte Sends on 16 QPs, every   |
 |                                                        | packet acknowledged, record port rate            |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_records::*``                              | back-to-back ACK, NAK and READ_RSP records of    |
+|                                                        | one QP and across 2 to 32 QPs, NAK copies, stale |
+|                                                        | and out-of-window ACKs, an RNR NAK after an ACK, |
+|                                                        | swapped Read responses, build commands among ACK |
+|                                                        | bursts, random record streams with edited ACKs   |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_cover::test_stale_response_after_replay`` | a stale Read response ignored after a replay     |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
 |                                                        | PSLVERR, interrupts, counters, error log, the    |
 |                                                        | first access after reset                         |
