@@ -1111,8 +1111,12 @@ module lyr_rtx
   // missing Read response, which may keep the record queued.
   assign w_accept = state == ST_IDLE && !(fin_valid && walk_implied) || decide_done
       || w_stop && job == JOB_ACK && !walk_implied && !implied;
-  // a record of the QP in the walk or finish stage waits for the forwarded row
-  assign b_wait = fin_valid && fin_key == b_rec.qpn || state != ST_IDLE && row_key == b_rec.qpn;
+  // A record of the QP in the walk or finish stage waits for the forwarded row.
+  // A NAK also waits until the finish stage will be empty at its DECIDE,
+  // because a passing NAK returns the pick pointer to the queue head, which
+  // must then be the NAK itself.
+  assign b_wait = fin_valid && fin_key == b_rec.qpn || state != ST_IDLE && row_key == b_rec.qpn
+      || b_rec.check_nak && (fin_valid && !finish_go || w_stop);
   assign handoff = b_valid && w_accept && !b_wait;
   assign enter_ack = handoff && b_rec.job == JOB_ACK;
 
@@ -1568,6 +1572,10 @@ module lyr_rtx
       ack_cancel |-> !handoff && !(b_valid && b_rec.job != JOB_ACK)
           && !(c_bound && c_rec.job != JOB_ACK))
   else $error("lyr_rtx: cancel met a record that is not an acknowledgement");
+
+  a_nak_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n) nak_pass |-> !fin_valid)
+  else $error("lyr_rtx: NAK of QP %0d passed with an older record in the finish stage", row_key);
 
   a_enter_kept :
   assert property (@(posedge clk) disable iff (!rst_n) enter_ack |-> !ack_cancel)
