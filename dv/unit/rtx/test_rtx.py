@@ -2617,3 +2617,50 @@ async def test_issue_during_walk(dut):
     check_all_completed(bench, [long_qp] + others)
     assert bench.model.drops == 0 and bench.model.in_use == 0
 
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_nak_behind_finish_wait(dut):
+    """A sequence error NAK behind an ACK record of another QP that waits in the finish stage."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    acked = Requester(bench, 6, 1, 500)
+    naked = Requester(bench, 10, 2, 900)
+    reader = Requester(bench, 14, 3, 1300)
+    for requester in (acked, naked, reader):
+        requester.configure()
+    await bench.run(5)
+    acked.message(WQE_SEND, 1)
+    wqes = []
+    for _ in range(4):
+        first = naked.psn
+        naked.message(WQE_SEND, 1)
+        wqes.append((WQE_SEND, first, first, bench.iss.queue[-1]["slots"]))
+    await bench.drain(2000)
+    set_live_psn(bench, 10, naked.psn)
+
+    # The Read request arrives as the ACK record enters the walk, so its gate message
+    # keeps the ACK record in the finish stage in the cycle after the walk stops.
+    bench.ack.queue.append({"qpn": 6, "psn": 500})
+    bench.ack.queue.append({"qpn": 10, "psn": 902, "syndrome": SYN_NAK_SEQ})
+    finish_waits = 0
+    for _ in range(400):
+        await bench.run(1)
+        if int(dut.enter_ack.value) and not reader.wqes:
+            reader.message(WQE_READ, 1)
+        if int(dut.fin_valid.value) and not int(dut.finish_go.value) and int(dut.b_valid.value):
+            finish_waits += 1
+        if bench.rewinds:
+            break
+    assert reader.wqes and finish_waits, "the NAK never met an ACK record held in the finish stage"
+    assert bench.rewinds, "NAK not applied"
+    assert bench.rewinds[-1] == (10, (902, 2, 0, 2)), f"rewind {bench.rewinds[-1]}"
+    assert bench.got.get(6, 0) == 1 and bench.got.get(10, 0) == 2
+
+    replay(naked, wqes, bench.rewinds[-1][1])
+    await bench.run(30)
+    bench.ack.queue.append({"qpn": 10, "psn": 903})
+    bench.ack.queue.append({"qpn": 14, "psn": 1300, "is_rd_rsp": 1, "bth_opcode": 0x10})
+    await bench.drain(2000)
+    check_all_completed(bench, [acked, naked, reader])
+    assert bench.stats["nak_seq"] == 1 and len(bench.holds) == 2
