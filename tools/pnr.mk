@@ -1,0 +1,84 @@
+# =============================================================================
+# pnr.mk : synthesis and layout commands of make pnr
+# =============================================================================
+
+PNR_SYNTH   ?= $(shell command -v gatesyn)
+PNR_ROUTER  ?= $(shell command -v laypnr)
+PNR_THREADS ?= 3
+PNR_DIR     := $(BUILD_DIR)/pnr
+PNR_CONFIG  := pnr/config.mk
+PNR_CHECK   := pnr/signoff.tcl
+
+# One block, the whole top at the reduced size of $(PNR_CONFIG).
+PNR_BLOCK   := $(TOP)
+PNR_WORK    := $(CURDIR)/$(PNR_DIR)/$(PNR_BLOCK)
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_BLOCK)/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_BLOCK)/base
+PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_BLOCK)/base
+
+# PNR_TOOL fits the synthesis estimate of wires and clock tree to this router.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+               WORK_HOME=$(PNR_WORK) \
+               OPENROAD_EXE=$(PNR_ROUTER) \
+               NUM_CORES=$(PNR_THREADS) \
+               PNR_TOOL=laypnr
+
+# =============================================================================
+# Steps
+# =============================================================================
+
+# Synthesis reads the variables of the flow, so that the netlist is built from
+# the same sources, parameters, libraries and SDC as the layout.
+define pnr_synth
+	@echo "== pnr: synthesis of $(PNR_BLOCK)"
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS)
+	@date +%s > $(PNR_WORK)/start
+	@$(PNR_FLOW) YOSYS_EXE=$(PNR_SYNTH) RUN_YOSYS_ARGS=--orfs run-yosys \
+	    > $(PNR_LOGS)/1_2_yosys.log 2>&1 || \
+	    { grep -E '^(ERROR|Warning)' $(PNR_LOGS)/1_2_yosys.log | grep -v LIB-010 | tail -20; \
+	      echo "pnr: synthesis failed, log in $(PNR_LOGS)/1_2_yosys.log"; exit 1; }
+	@grep -h '^Note: \[FLOW-04[0-6]\]' $(PNR_LOGS)/1_2_yosys.log
+	@cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+endef
+
+# The flow would build its own netlist again unless both files count as new.
+define pnr_layout
+	@echo "== pnr: layout of $(PNR_BLOCK), $(PNR_THREADS) threads"
+	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	    > $(PNR_LOGS)/flow.log 2>&1 || \
+	    { tail -30 $(PNR_LOGS)/flow.log; echo "pnr: layout failed, log in $(PNR_LOGS)/flow.log"; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_WORK)/final.v
+endef
+
+# The check writes signoff.rpt and ends with a verdict line. A missing report
+# or verdict fails like a violation does.
+define pnr_signoff
+	@echo "== pnr: sign-off checks of $(PNR_BLOCK)"
+	@rm -f $(PNR_WORK)/signoff.rpt
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/$(PNR_CHECK) RUN_LOG_NAME_STEM=signoff \
+	    SIGNOFF_REPORT=$(PNR_WORK)/signoff.rpt > $(PNR_LOGS)/signoff.run.log 2>&1; \
+	status=$$?; \
+	if [ ! -s $(PNR_WORK)/signoff.rpt ]; then \
+	    tail -20 $(PNR_LOGS)/signoff.run.log; echo "pnr: the sign-off check did not run (exit code $$status)"; exit 1; fi; \
+	cat $(PNR_WORK)/signoff.rpt; \
+	if [ -f $(PNR_WORK)/start ]; then \
+	    echo "run time: $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start) )) s from synthesis to sign-off on $(PNR_THREADS) threads"; fi; \
+	echo "routed netlist: $(PNR_WORK)/final.v"; \
+	[ $$status -eq 0 ] || { echo "pnr: the sign-off check ended with exit code $$status"; exit 1; }; \
+	grep -qx 'verdict: pass' $(PNR_WORK)/signoff.rpt
+endef
+
+# =============================================================================
+# Single steps
+# =============================================================================
+
+.PHONY: pnr-layout pnr-signoff
+
+# layout and check again on the netlist of the last synthesis
+pnr-layout:
+	$(call pnr_layout)
+	$(call pnr_signoff)
+
+pnr-signoff:
+	$(call pnr_signoff)
