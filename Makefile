@@ -26,6 +26,7 @@ SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
 all: lint elab test
 
 include tools/flow.mk
+include tools/pnr.mk
 
 # =============================================================================
 # Lint
@@ -82,6 +83,18 @@ elab-generic elab-asap7: elab-%:
 
 synth:
 	$(call synth_full)
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+.PHONY: pnr
+
+# outside CI
+pnr:
+	$(call pnr_synth)
+	$(call pnr_layout)
+	$(call pnr_signoff)
 
 # =============================================================================
 # Tests

@@ -1,0 +1,61 @@
+# =============================================================================
+# config.mk : layout of lyr_rnic_tx at the reduced size
+# =============================================================================
+
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# =============================================================================
+# Design
+# =============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = lyr_rnic_tx
+export DESIGN_NICKNAME = lyr_rnic_tx
+
+export VERILOG_FILES   = $(addprefix $(PROJECT_DIR)/,$(shell cat $(PROJECT_DIR)/rtl/lyr_rnic_tx.f))
+export VERILOG_DEFINES = -D LYR_ASAP7
+export SDC_FILE        = $(PROJECT_DIR)/syn/lyr_rnic_tx.sdc
+
+# Reduced size of the whole top. Every unit, port and pipeline stage stays, and
+# only the per-QP state, the WQE buffer, the tracking pool, the response queue
+# and the CQ table shrink. Widths stay those of the full size, so QPNs from 128
+# and CQNs from 8 up fall outside the arrays.
+export VERILOG_TOP_PARAMS = CFG '{num_qp:128,wqe_slots:32,qp_slot_cap:16,read_tags:32,rob_regions:48,track_entries:640,psn_credits:512,rsp_queue:16,frame_fifo:64,checkout:8,num_cq:8}
+
+# =============================================================================
+# Macros
+# =============================================================================
+
+MACROS = $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/lyr_asap7_models.f)))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+# The macro libraries count time in ns and the cells in ps, so they come last.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN  = 5
