@@ -17,12 +17,15 @@ PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_BLOCK)/base
 PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_BLOCK)/base
 
 # PNR_TOOL fits the synthesis estimate of wires and clock tree to this router.
+# The hook after the flow's netlist step gives the port clock of the SDC the
+# arrival time of the clock tree from then on.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
                WORK_HOME=$(PNR_WORK) \
                OPENROAD_EXE=$(PNR_ROUTER) \
                NUM_CORES=$(PNR_THREADS) \
-               PNR_TOOL=laypnr
+               PNR_TOOL=laypnr \
+               POST_SYNTH_TCL=$(CURDIR)/tools/pnr/align_port_clock.tcl
 
 # =============================================================================
 # Steps
@@ -45,6 +48,8 @@ endef
 # The flow would build its own netlist again unless both files count as new.
 define pnr_layout
 	@echo "== pnr: layout of $(PNR_BLOCK), $(PNR_THREADS) threads"
+	@rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/1_synth.sdc
+	@$(PNR_FLOW) clean_floorplan clean_place clean_cts clean_route clean_finish > /dev/null
 	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	    > $(PNR_LOGS)/flow.log 2>&1 || \
 	    { tail -30 $(PNR_LOGS)/flow.log; echo "pnr: layout failed, log in $(PNR_LOGS)/flow.log"; exit 1; }
