@@ -114,6 +114,20 @@ if {[file exists $spef_file]} {
   finding "no extracted parasitics in $spef_file"
 }
 
+# every port but the clock needs both a minimum and a maximum delay
+set ports_file $report_dir/signoff_ports.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $ports_file
+set channel [open $ports_file r]
+set open_ports 0
+foreach {match count} [regexp -all -inline {(\d+) \w+ ports? missing} [read $channel]] {
+  incr open_ports $count
+}
+close $channel
+row "ports without both delays" $open_ports
+if {$open_ports > 0} {
+  finding "$open_ports ports without both a minimum and a maximum delay"
+}
+
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
