@@ -128,11 +128,35 @@ if {$open_ports > 0} {
   finding "$open_ports ports without both a minimum and a maximum delay"
 }
 
+# Register to register slack, apart from the ports, tells a fault of the
+# port constraints from one of the logic.
+proc worst_between_registers {corner min_max} {
+  if {[catch {find_timing_paths -from [all_registers] -to [all_registers] -path_delay $min_max \
+                  -corner $corner -group_path_count 1} paths]} {
+    return "not timed"
+  }
+  set worst {}
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$worst eq {} || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq {}} {
+    return "no paths"
+  }
+  return [format "%.1f" $worst]
+}
+
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
     set slack [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
     row "worst $check slack $corner (ps)" [format "%.1f" $slack]
+    if {[catch {worst_between_registers $corner $min_max} text]} {
+      set text "not timed"
+    }
+    row "  between registers (ps)" $text
     if {$slack < 0} {
       finding "negative $check slack at $corner"
       report_checks -path_delay $min_max -corner $corner -group_path_count 5 \
