@@ -2,8 +2,13 @@
 # signoff.tcl : routed layout checks and figures
 # =============================================================================
 
+# The flow writes 6_final.sdc only once extraction has passed.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+if {[file exists $::env(RESULTS_DIR)/6_final.sdc]} {
+  load_design 6_final.odb 6_final.sdc
+} else {
+  load_design 6_final.odb 6_1_fill.sdc
+}
 
 set block        [ord::get_db_block]
 set microns      [$block getDbUnitsPerMicron]
@@ -31,7 +36,7 @@ set macros 0
 set area   0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {$master in $physical_only} {
+  if {[$master getName] in $physical_only} {
     continue
   }
   incr cells
@@ -110,7 +115,8 @@ if {[file exists $spef_file]} {
   read_spef $spef_file
   row "parasitics" "extracted"
 } else {
-  row "parasitics" "none"
+  estimate_parasitics -placement
+  row "parasitics" "placement estimate"
   finding "no extracted parasitics in $spef_file"
 }
 
