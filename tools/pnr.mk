@@ -50,10 +50,13 @@ define pnr_layout
 	@echo "== pnr: layout of $(PNR_BLOCK), $(PNR_THREADS) threads"
 	@rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/1_synth.sdc
 	@$(PNR_FLOW) clean_floorplan clean_place clean_cts clean_route clean_finish > /dev/null
+	@rm -f $(PNR_WORK)/final.v
 	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
-	    > $(PNR_LOGS)/flow.log 2>&1 || \
+	    > $(PNR_LOGS)/flow.log 2>&1; \
+	status=$$?; \
+	[ ! -f $(PNR_RESULTS)/6_final.v ] || cp $(PNR_RESULTS)/6_final.v $(PNR_WORK)/final.v; \
+	[ $$status -eq 0 ] || \
 	    { tail -30 $(PNR_LOGS)/flow.log; echo "pnr: layout failed, log in $(PNR_LOGS)/flow.log"; exit 1; }
-	@cp $(PNR_RESULTS)/6_final.v $(PNR_WORK)/final.v
 endef
 
 # The check writes signoff.rpt and ends with a verdict line. A missing report
