@@ -32,7 +32,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # =============================================================================
 # Corners
