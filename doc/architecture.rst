@@ -196,7 +196,11 @@ The unit is split by task. ``lyr_rtx_select`` holds the input queues, chooses th
 hold of the QP under recovery. ``lyr_rtx`` is the record pipeline, with the QP table, the tracking pool and
 the retirement walk (``lyr_rtx_walk``). ``lyr_rtx_rows`` computes the row updates, ``lyr_rtx_recover`` the
 rewind, error and reset moves of a held QP, and ``lyr_rtx_notify`` the timer commands, the scheduler's block
-and gate messages and the statistics. ``lyr_rtx_timer`` keeps one deadline per QP in a RAM of its own, so that
+and gate messages and the statistics. ``lyr_rtx_errors`` keeps one pending payload read error per QP, as a
+bit in flops and the failed WQE's index in a RAM, and offers the pending QPs in round-robin order through the
+scheduler's picker. It takes every report at once, because the hold of a reported QP can wait for the
+segmenter, whose DMA commands can wait for reorder regions that only the payload streamer frees.
+``lyr_rtx_timer`` keeps one deadline per QP in a RAM of its own, so that
 its scanner never takes a QP table port from the engine, with an armed bitmap in flops and a tick counter
 that runs only while a timer is armed.
 
@@ -355,6 +359,8 @@ The memories and their macro mapping are listed in the following table.
 | Tracking links      | Retransmit        | 5,120 x 13     | 1R1W  | 40 x fakeregfile_128x64         |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Timer deadlines     | Retransmit        | 1,024 x 38     | 1     | 1 x fakeram7_2048x39            |
++---------------------+-------------------+----------------+-------+---------------------------------+
+| Read error WQEs     | Retransmit        | 1,024 x 16     | 1R1W  | 8 x fakeregfile_128x64          |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 
 The QP context RAM is single-ported and has no write mask. The checkout buffer holds the current word of

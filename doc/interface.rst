@@ -781,6 +781,11 @@ written again. The QP is moved to error with
 that packet's WQE as the cause (status LOCAL_ACCESS_ERROR). A failed Read response packet is not sent and
 not reported.
 
+The payload DMA never waits to report a failed packet, whatever recovery is under way. The retransmit unit
+keeps one pending report per QP and moves the pending QPs to error one at a time, in round-robin order of QP
+number, so the order of error moves across QPs is free. A report for a QP that already has one pending is
+dropped, and the error move takes the first report's WQE as the cause.
+
 10. Recovery
 ============
 

@@ -46,6 +46,7 @@ rtl/lyr_rtx_pkg.sv
 rtl/lyr_rtx_walk.sv
 rtl/lyr_rtx_rows.sv
 rtl/lyr_rtx_notify.sv
+rtl/lyr_rtx_errors.sv
 rtl/lyr_rtx_select.sv
 rtl/lyr_rtx_recover.sv
 rtl/lyr_rtx.sv

@@ -455,6 +455,7 @@ module lyr_rtx
   end
 
   lyr_rtx_select #(
+      .CFG        (CFG),
       .rtx_cfg_t  (rtx_cfg_t),
       .issue_rec_t(issue_rec_t),
       .ack_rec_t  (ack_rec_t),

@@ -5,6 +5,7 @@
 module lyr_rtx_select
   import lyr_pkg::*;
 #(
+    parameter lyr_cfg_t CFG    = LYR_CFG,
     parameter type rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
     parameter type issue_rec_t = lyr_pkg::issue_rec_t,
     parameter type ack_rec_t   = lyr_pkg::ack_rec_t,
@@ -14,7 +15,6 @@ module lyr_rtx_select
     parameter int  ISS_DEPTH   = 8,
     parameter int  ACK_DEPTH   = 8,
     parameter int  CFG_DEPTH   = 2,
-    parameter int  ERR_DEPTH   = 4,
     parameter int  FIRE_DEPTH  = 2
 ) (
     input  logic clk,
@@ -116,12 +116,11 @@ module lyr_rtx_select
   localparam int ACK_CNT_W = $clog2(ACK_DEPTH + 1);
 
   logic                            cfg_in_ready;
-  logic                            err_in_ready;
+  logic                            err_queued;
   logic                            fire_in_ready;
   logic                            err_head_valid;
   logic                            fire_head_valid;
   logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
-  logic [ $clog2(ERR_DEPTH+1)-1:0] err_count_unused;
   logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -129,11 +128,10 @@ module lyr_rtx_select
     else ready_en <= 1'b1;
   end
 
-  assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_head_valid
+  assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_queued
       || fire_head_valid;
 
   assign rtx_cfg_ready = cfg_in_ready && ready_en;
-  assign rd_err_ready = err_in_ready && ready_en;
   assign fire_ready = fire_in_ready && ready_en;
 
   // the queue pointers wrap by overflow
@@ -240,19 +238,20 @@ module lyr_rtx_select
       .count    (cfg_count_unused)
   );
 
-  lyr_fifo #(
-      .T    (rd_err_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_err_valid && rd_err_ready),
-      .in_data  (rd_err),
-      .in_ready (err_in_ready),
-      .out_valid(err_head_valid),
-      .out_data (err_head),
-      .out_ready(err_pop),
-      .count    (err_count_unused)
+  lyr_rtx_errors #(
+      .CFG     (CFG),
+      .rd_err_t(rd_err_t)
+  ) u_errors (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready_en      (ready_en),
+      .rd_err_valid  (rd_err_valid),
+      .rd_err        (rd_err),
+      .rd_err_ready  (rd_err_ready),
+      .err_head_valid(err_head_valid),
+      .err_head      (err_head),
+      .err_pop       (err_pop),
+      .err_queued    (err_queued)
   );
 
   lyr_fifo #(

@@ -20,6 +20,8 @@ SOURCES = [
     "rtl/lyr_rtx_walk.sv",
     "rtl/lyr_rtx_rows.sv",
     "rtl/lyr_rtx_notify.sv",
+    "rtl/lyr_sched_pick.sv",
+    "rtl/lyr_rtx_errors.sv",
     "rtl/lyr_rtx_select.sv",
     "rtl/lyr_rtx_recover.sv",
     "dv/unit/rtx/lyr_rtx_timer_tb.sv",
@@ -851,6 +853,10 @@ class Bench:
         if picks["take_rec"]:
             self.recovery_taken(picks)
 
+        # a second read error of a QP with one pending is dropped
+        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] for r in self.accepted["rd_err"]):
+            self.rd_err.current = None
+            taken["rd_err"] = None
         for name in ("cfg", "iss", "ack", "rd_err", "fire"):
             if taken[name]:
                 self.accepted[name].append(taken[name])
@@ -896,7 +902,10 @@ class Bench:
             event = {"kind": "implied" if picks["ack_implied"] else "nak", "qpn": record["qpn"],
                      "psn": record["psn"], "syndrome": record["syndrome"]}
         elif picks["rec_err"]:
-            record = self.accepted["rd_err"].popleft()
+            # the order of error moves across QPs is free, so follow the design's choice
+            held = int(self.dut.u_select.hold_qpn.value)
+            record = next(r for r in self.accepted["rd_err"] if r["qpn"] == held)
+            self.accepted["rd_err"].remove(record)
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
         elif picks["rec_fire"]:
             record = self.accepted["fire"].popleft()
@@ -1832,6 +1841,38 @@ async def test_read_error(dut):
     assert len(bench.err_events) == 1
     check_all_completed(bench, [qp])
     assert bench.credits == 6
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_read_errors_back_to_back(dut):
+    """Read errors of ten QPs in consecutive cycles, then a second one for the fourth QP.
+    Every report is taken in its first cycle and each QP moves to error once."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    requesters = [Requester(bench, qpn, qpn % 8, (qpn * 0x1111) % PSN_MOD) for qpn in range(30, 40)]
+    for requester in requesters:
+        requester.configure()
+    await bench.run(5)
+    for requester in requesters:
+        for _ in range(3):
+            requester.message(WQE_SEND, 2)
+    await bench.run(60)
+
+    struck = requesters
+    bench.iss.queue = deque()
+    for requester in struck:
+        bench.rd_err.queue.append({"qpn": requester.qpn, "wqe_idx": 1})
+    bench.rd_err.queue.append({"qpn": struck[3].qpn, "wqe_idx": 2})
+    refused = 0
+    for _ in range(4000):
+        await bench.run(1)
+        if int(dut.rd_err_valid.value) and not int(dut.rd_err_ready.value):
+            refused += 1
+    assert refused == 0, f"read error refused in {refused} cycles"
+    await bench.drain(2000)
+    moved = sorted(qpn for qpn, cause, _ in bench.err_events if cause == CST_LOCAL_ACCESS)
+    assert moved == [r.qpn for r in struck], f"error moves {moved}"
+    assert bench.err_events == bench.model.errors
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")

@@ -1,0 +1,161 @@
+// =============================================================================
+// lyr_rtx_errors.sv : pending payload read errors per QP
+// =============================================================================
+
+module lyr_rtx_errors
+  import lyr_pkg::*;
+#(
+    parameter lyr_cfg_t CFG      = LYR_CFG,
+    parameter type      rd_err_t = lyr_pkg::rd_err_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ready_en,
+
+    input  logic    rd_err_valid,
+    input  rd_err_t rd_err,
+    output logic    rd_err_ready,
+
+    output logic    err_head_valid,
+    output rd_err_t err_head,
+    input  logic    err_pop,
+    output logic    err_queued
+);
+
+  localparam int NUM_QP = CFG.num_qp;
+  localparam int COUNT_W = $clog2(NUM_QP + 1);
+
+  // ===========================================================================
+  // Report capture
+  // ===========================================================================
+
+  // Every report is taken at once. The payload streamer must never wait here,
+  // because the hold of a QP reported earlier can wait on reorder regions
+  // that only the streamer frees.
+
+  logic                  in_valid;
+  rd_err_t               in_err;
+  logic    [ NUM_QP-1:0] pending;
+  logic    [ NUM_QP-1:0] pending_set;
+  logic    [ NUM_QP-1:0] pending_clear;
+  logic                  pick_valid;
+  logic    [  QPN_W-1:0] pick_qpn;
+  logic                  in_new;
+  logic    [COUNT_W-1:0] pending_count;
+
+  assign rd_err_ready = ready_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_err   <= '0;
+    end else begin
+      in_valid <= rd_err_valid && rd_err_ready;
+      if (rd_err_valid && rd_err_ready) in_err <= rd_err;
+    end
+  end
+
+  // A QP is halted in the payload DMA after its first failed packet, so a
+  // second report of a pending QP comes only after a context write. The
+  // first report is kept, as the error move acts on it.
+  assign in_new = in_valid && (!pending[in_err.qpn] || err_pop && pick_qpn == in_err.qpn);
+
+  // ===========================================================================
+  // Pending bits
+  // ===========================================================================
+
+  assign pending_set = NUM_QP'(in_new) << in_err.qpn;
+  assign pending_clear = NUM_QP'(err_pop) << pick_qpn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending       <= '0;
+      pending_count <= '0;
+    end else begin
+      pending       <= (pending & ~pending_clear) | pending_set;
+      pending_count <= pending_count + COUNT_W'(in_new) - COUNT_W'(err_pop);
+    end
+  end
+
+  assign err_queued = in_valid || pending_count != '0;
+
+  // ===========================================================================
+  // Pick and index read
+  // ===========================================================================
+
+  logic [NUM_QP/32-1:0] pick_group_unused;
+  logic [         31:0] pick_low_unused;
+  logic                 index_re;
+  logic                 index_read;
+  logic [   WIDX_W-1:0] index_rdata;
+  logic                 head_loaded;
+  logic [   WIDX_W-1:0] head_idx;
+
+  lyr_sched_pick #(
+      .WIDTH  (NUM_QP),
+      .GROUP_W(32)
+  ) u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (pending),
+      .pick_valid    (pick_valid),
+      .pick_idx      (pick_qpn),
+      .pick_group_hot(pick_group_unused),
+      .pick_low_hot  (pick_low_unused),
+      .pick_taken    (err_pop)
+  );
+
+  lyr_ram_1r1w #(
+      .DEPTH(NUM_QP),
+      .WIDTH(WIDX_W)
+  ) u_index_ram (
+      .clk  (clk),
+      .re   (index_re),
+      .raddr(pick_qpn),
+      .rdata(index_rdata),
+      .we   (in_new),
+      .waddr(in_err.qpn),
+      .wdata(in_err.wqe_idx)
+  );
+
+  // one read per picked QP
+  assign index_re = pick_valid && !head_loaded && !index_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_read  <= 1'b0;
+      head_loaded <= 1'b0;
+      head_idx    <= '0;
+    end else begin
+      index_read <= index_re;
+      if (err_pop) head_loaded <= 1'b0;
+      else if (index_read) head_loaded <= 1'b1;
+      if (index_read) head_idx <= index_rdata;
+    end
+  end
+
+  assign err_head_valid   = head_loaded;
+  assign err_head.qpn     = pick_qpn;
+  assign err_head.wqe_idx = head_idx;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) err_pop |-> err_head_valid)
+  else $error("lyr_rtx_errors: read error taken with none picked");
+
+  a_head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) err_head_valid |-> pick_valid && pending[pick_qpn])
+  else $error("lyr_rtx_errors: picked QP %0d has no pending read error", pick_qpn);
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count == COUNT_W'($countones(
+      pending
+  )))
+  else $error("lyr_rtx_errors: pending count %0d differs from the pending bits", pending_count);
+`endif
+
+endmodule
