@@ -247,7 +247,9 @@ registers the entry, and the third decides to retire it and stops the walk. The 
 cycle after the stop, and the next record enters DECIDE in that same cycle, so ACK records of different QPs
 that each retire one message leave W one every three cycles. An ACK or NAK that is dropped or has nothing to
 acknowledge leaves at DECIDE without a walk or F. A walk reads the next entry in the cycle after it registers
-one, so a walk over n entries takes n + 2 cycles in W.
+one, so a walk over n entries takes n + 2 cycles in W. When an extension writes the pool at C in the DECIDE
+cycle, the walk defers its first read by one cycle, and the walk takes n + 3 cycles. Only the first read can
+be deferred, because no issue record is picked while the walk has an entry to read.
 
 4.2.1 Pick rules
 ^^^^^^^^^^^^^^^^
@@ -255,10 +257,12 @@ one, so a walk over n entries takes n + 2 cycles in W.
 P picks at most one record per cycle, in this order of priority:
 
 1. A configuration record, a recovery job for the held QP, a timer expiry or a flush record waits until every
-   stage is empty and then runs alone, so nothing else is picked until it has left the pipeline. While a
-   configuration record waits, no issue record is picked, and while any of them waits, no ACK record is
-   picked. A recovery job takes B, W and F like an ACK record and then takes the recovery steps in W (HEAD,
-   SEARCH, CTX, TRUNC, APPLY, RELEASE).
+   stage is empty and then runs alone, so nothing else is picked until it has left the pipeline. While any
+   of them waits, no ACK record is picked. A configuration record also stops issue records while it waits,
+   unless it is a MODIFY to ERROR or RESET. Such a record first takes the hold of its QP and runs as the
+   recovery job, and the hold's acknowledgement reaches the unit through the issue queue, behind issue
+   records that must be picked first. A recovery job takes B, W and F like an ACK record and then takes the
+   recovery steps in W (HEAD, SEARCH, CTX, TRUNC, APPLY, RELEASE).
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
 3. An issue record is picked when its QP is in no stage, C holds no record that takes a tracking entry
    (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free
@@ -326,7 +330,10 @@ reads the queue through a second pointer that runs ahead of the head.
 A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
 missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both
 cases the records picked after it are cancelled from C and B and the pick pointer returns to the head, so
-they are picked again after the recovery. C and B change no state, so cancelling them has no other effect.
+they are picked again after the recovery. The cancel also covers the ACK record picked in the cycle of the
+cancel, which never enters C. The pick rules keep B and C free of ACK records while a NAK is in DECIDE, but P
+can pick the next record because the NAK's wait is not registered yet, and that record would otherwise walk,
+complete and pop the waiting NAK from the head of the queue. C and B change no state, so cancelling them has no other effect.
 A record in W is never cancelled, because W takes the next record at a stop only when the walk saw no
 missing Read response, and never after a passing NAK.
 
