@@ -989,12 +989,13 @@ a hold of the retransmit unit starts the count again, because the recovery of an
 bound covers a NAK's hold acknowledgement below and its recovery steps with margin. The top level asserts
 it, and the longest count seen in the top-level tests is 29 cycles.
 
-A hold of a QP, by the retransmit unit or by the registers, is acknowledged within 96 cycles, not counting
-cycles in which the segmenter's outputs or the completion path are stalled. The pipeline model bounds it at 18
-and 14 cycles for its own latencies (Protocol models of go-back-N recovery, section 3.3). The RTL adds the
-QP's packet in flight and the grants that can wait ahead of the acknowledgement, so the bound is a margin over
-that sum and not a derived figure. The top level asserts it, and the longest seen in the recovery tests is 31
-cycles.
+A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509
+cycles, not counting cycles in which the segmenter's outputs or the completion path are stalled. Both bounds
+are derived in Protocol models of go-back-N recovery, section 3, from the walk time of a request packet of 14
+SGEs. The longest case is a hold that arrives just after the QP's own packet was granted, with the segmenter
+full of request packets whose SGEs each start on the last byte of a 512-byte block. The top level asserts
+both bounds. The longest retransmit hold seen in the top-level tests is 271 cycles, with twelve QPs
+sending such packets and one request lost.
 
 11. Ordering and contention
 ===========================

@@ -775,10 +775,11 @@ module lyr_rnic_tx
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Hold acknowledgement bound. A hold of either owner is acknowledged within
-  // the bound, counting only cycles in which the segmenter's outputs and the
-  // completion path move, because a stalled MAC or CQ can delay it without end.
-  localparam int HOLD_ACK_BOUND = 96;
+  // Hold acknowledgement bounds, counting only cycles in which the segmenter's
+  // outputs and the completion path move, because a stalled MAC or CQ can delay
+  // a hold without end. Both follow from the walk time of a 14-SGE packet.
+  localparam int HOLD_RTX_BOUND = 882;
+  localparam int HOLD_REGS_BOUND = 509;
 
   logic             pipe_stall;
   logic             rtx_hold_wait;
@@ -822,15 +823,15 @@ module lyr_rnic_tx
 
   a_rtx_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      rtx_hold_wait |-> rtx_hold_cycles <= HOLD_ACK_BOUND)
+      rtx_hold_wait |-> rtx_hold_cycles <= HOLD_RTX_BOUND)
   else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the retransmit unit in %0d cycles",
-      rtx_hold_qpn, HOLD_ACK_BOUND);
+      rtx_hold_qpn, HOLD_RTX_BOUND);
 
   a_regs_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      regs_hold_wait |-> regs_hold_cycles <= HOLD_ACK_BOUND)
+      regs_hold_wait |-> regs_hold_cycles <= HOLD_REGS_BOUND)
   else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the registers in %0d cycles",
-      regs_hold_qpn, HOLD_ACK_BOUND);
+      regs_hold_qpn, HOLD_REGS_BOUND);
 
   // ACK path bound. An ACK or READ_RSP record waits at the record port for at
   // most the bound, counting neither the cycles named above nor those in which

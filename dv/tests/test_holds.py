@@ -3,10 +3,12 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb import layouts as L
 from tb.env import Env
 from tb.host import ReadTiming
+from tb.model import psn_add
 
 MTU_4096 = 5
 GOOD_QPS = 12
@@ -20,6 +22,21 @@ def check_statuses(env, qpn, wanted):
     seen = [(cqe.wqe_idx, cqe.status) for _, cqe in env.completion_cycles if cqe.qpn == qpn]
     if seen != wanted:
         env.checker.fault(f"QP {qpn}: completions {seen}, expected {wanted}")
+
+
+def read_counter(handle):
+    try:
+        return int(handle.value)
+    except ValueError:
+        return 0
+
+
+async def longest_hold(dut, result):
+    """Longest retransmit and register hold waits, in the cycles that the top-level check counts."""
+    while True:
+        await RisingEdge(dut.clk)
+        result["rtx"] = max(result["rtx"], read_counter(dut.rtx_hold_cycles))
+        result["regs"] = max(result["regs"], read_counter(dut.regs_hold_cycles))
 
 
 # -----------------------------------------------------------------------------
@@ -64,3 +81,37 @@ async def test_read_errors_many_qps(dut, failing):
             env.checker.fault(f"QP {qpn}: READ returns state {state}, expected ERROR")
     await env.finish(f"read_errors_{failing}_qps")
 
+
+# -----------------------------------------------------------------------------
+# Hold behind fragmented request packets
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_hold_fragmented(dut):
+    """A lost request on QP 12 while twelve QPs send 28-byte Sends of 14 two-byte SGEs, each SGE
+    starting on the last byte of a 512-byte block, so that every packet walks its longest."""
+    env = Env(dut, seed=1520, mac="ready", timing=ReadTiming(latency=4))
+    await env.start()
+    qpns = list(range(1, 13))
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=MTU_4096, ring_log_size=8)
+    await env.mark_setup_done()
+
+    result = {"rtx": 0, "regs": 0}
+    monitor = cocotb.start_soon(longest_hold(dut, result))
+    lossy = qpns[-1]
+    env.peer.faults.drop_requests.add((lossy, psn_add(env.qps[lossy].config.psn, 6)))
+    for _ in range(12):
+        for qpn in qpns:
+            sges = [env.buffer(2, offset=511, align=512) for _ in range(L.MAX_SGES)]
+            await env.post(qpn, env.send_wqe(2 * L.MAX_SGES, sges=sges), ring=False)
+    for qpn in qpns:
+        await env.doorbell(qpn)
+
+    await env.wait_done(budget=400000)
+    monitor.cancel()
+    env.log.info("longest hold wait: retransmit %d cycles, registers %d cycles", result["rtx"], result["regs"])
+    if result["rtx"] == 0:
+        env.checker.fault("no retransmit hold was seen")
+    await env.finish("hold_fragmented")
