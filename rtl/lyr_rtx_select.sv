@@ -407,13 +407,21 @@ module lyr_rtx_select
   end
   assign iss_pop = take_iss;
 
+  // The QP comes from the waiting sources rather than the picks, so that
+  // only the issue record's port check is late on the QP table read address.
+  // It can differ from the picked record's QP only in a cycle without a row.
+  logic iss_row;
+
+  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
+      && iss_free;
+
   always_comb begin
     pick_qpn = ack_next.qpn;
-    if (take_cfg) pick_qpn = cfg_head.qpn;
-    else if (take_iss) pick_qpn = iss_head.qpn;
-    else if (take_rec) pick_qpn = hold_qpn;
-    else if (take_fire) pick_qpn = fire_head.qpn;
-    else if (take_flush) pick_qpn = flush_rec_qpn;
+    if (cfg_wait) pick_qpn = cfg_head.qpn;
+    else if (iss_row) pick_qpn = iss_head.qpn;
+    else if (rec_wait) pick_qpn = hold_qpn;
+    else if (fire_wait) pick_qpn = fire_head.qpn;
+    else if (flush_wait) pick_qpn = flush_rec_qpn;
   end
 
   // ===========================================================================
@@ -489,6 +497,13 @@ module lyr_rtx_select
       {take_cfg, take_iss, take_rec, take_fire, take_flush, take_ack, take_junk}
   ))
   else $error("lyr_rtx_select: two records picked in one cycle");
+
+  a_pick_qpn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_cfg || take_entry || take_rec || take_fire || take_flush || take_ack) |-> pick_qpn == (
+      take_cfg ? cfg_head.qpn : take_entry ? iss_head.qpn : take_rec ? hold_qpn
+      : take_fire ? fire_head.qpn : take_flush ? flush_rec_qpn : ack_next.qpn))
+  else $error("lyr_rtx_select: row read for QP %0d names another QP", pick_qpn);
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
