@@ -282,7 +282,8 @@ module lyr_rtx
   qp_row_t                 row_b;
   logic       [ PSN_W-1:0] b_rel_psn;
   logic       [ PSN_W-1:0] b_rel_psn_plus;
-  logic       [ PSN_W-1:0] b_rel_span;
+  logic                    b_walk_in_window;
+  logic                    b_plus_in_window;
   logic       [ PSN_W-1:0] b_rel_live;
   logic       [ PSN_W-1:0] b_rel_live_less;
   logic       [ PSN_W-1:0] b_rel_horizon;
@@ -1021,7 +1022,6 @@ module lyr_rtx
   // registered row, so no arithmetic follows the table read.
   assign b_rel_psn       = b_rec.walk_psn - row_b.una;
   assign b_rel_psn_plus  = b_rec.psn_plus - row_b.una;
-  assign b_rel_span      = row_b.nxt - row_b.una;
   assign b_rel_live      = row_b.mode.run.live - row_b.una;
   assign b_rel_live_less = row_b.mode.run.live + ~row_b.una;
   assign b_rel_horizon   = row_b.mode.run.horizon - row_b.una;
@@ -1031,6 +1031,30 @@ module lyr_rtx
   // an ACK or NAK is cut back to it.
   assign b_replay_on     = row_b.state == QPS_RTS && row_b.mode.run.replay;
   assign b_clamp         = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
+
+  // The window compares of (a - base) < (b - base) are made from three
+  // compares side by side instead of a subtraction ahead of a compare,
+  // because they end on the slowest path of the stage.
+  function automatic logic relative_less(input logic [PSN_W-1:0] a, input logic [PSN_W-1:0] b,
+                                         input logic [PSN_W-1:0] base);
+    logic a_wrapped;
+    logic b_wrapped;
+    a_wrapped = a < base;
+    b_wrapped = b < base;
+    return (a_wrapped == b_wrapped) ? a < b : b_wrapped;
+  endfunction
+
+  logic b_walk_below_next;
+  logic b_walk_below_horizon;
+  logic b_plus_below_next;
+  logic b_plus_below_horizon;
+
+  assign b_walk_below_next    = relative_less(b_rec.walk_psn, row_b.nxt, row_b.una);
+  assign b_walk_below_horizon = relative_less(b_rec.walk_psn, row_b.mode.run.horizon, row_b.una);
+  assign b_plus_below_next    = relative_less(b_rec.psn_plus, row_b.nxt, row_b.una);
+  assign b_plus_below_horizon = relative_less(b_rec.psn_plus, row_b.mode.run.horizon, row_b.una);
+  assign b_walk_in_window     = b_walk_below_next || b_replay_on && b_walk_below_horizon;
+  assign b_plus_in_window     = b_plus_below_next || b_replay_on && b_plus_below_horizon;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_valid <= 1'b0;
@@ -1178,8 +1202,8 @@ module lyr_rtx
       rec_syndrome <= b_rec.syndrome;
       rec_idx      <= b_rec.idx;
       psn_plus     <= b_rec.psn_plus;
-      window_hit   <= b_rel_psn < b_rel_span || b_replay_on && b_rel_psn < b_rel_horizon;
-      nak_window   <= b_rel_psn_plus < b_rel_span || b_replay_on && b_rel_psn_plus < b_rel_horizon;
+      window_hit   <= b_walk_in_window;
+      nak_window   <= b_plus_in_window;
       rsp_beyond   <= b_replay_on && b_rel_psn_plus > b_rel_live && b_rec.is_rsp;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
