@@ -775,10 +775,11 @@ module lyr_rnic_tx
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Hold acknowledgement bound. A hold of either owner is acknowledged within
-  // the bound, counting only cycles in which the segmenter's outputs and the
-  // completion path move, because a stalled MAC or CQ can delay it without end.
-  localparam int HOLD_ACK_BOUND = 96;
+  // Hold acknowledgement bounds, counting only cycles in which the segmenter's
+  // outputs and the completion path move, because a stalled MAC or CQ can delay
+  // a hold without end. Both follow from the walk time of a 14-SGE packet.
+  localparam int HOLD_RTX_BOUND = 882;
+  localparam int HOLD_REGS_BOUND = 509;
 
   logic             pipe_stall;
   logic             rtx_hold_wait;
@@ -822,31 +823,37 @@ module lyr_rnic_tx
 
   a_rtx_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      rtx_hold_wait |-> rtx_hold_cycles <= HOLD_ACK_BOUND)
+      rtx_hold_wait |-> rtx_hold_cycles <= HOLD_RTX_BOUND)
   else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the retransmit unit in %0d cycles",
-      rtx_hold_qpn, HOLD_ACK_BOUND);
+      rtx_hold_qpn, HOLD_RTX_BOUND);
 
   a_regs_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      regs_hold_wait |-> regs_hold_cycles <= HOLD_ACK_BOUND)
+      regs_hold_wait |-> regs_hold_cycles <= HOLD_REGS_BOUND)
   else $error("lyr_rnic_tx: hold of QP %0d not acknowledged to the registers in %0d cycles",
-      regs_hold_qpn, HOLD_ACK_BOUND);
+      regs_hold_qpn, HOLD_REGS_BOUND);
 
   // ACK path bound. An ACK or READ_RSP record waits at the record port for at
   // most the bound, counting neither the cycles named above nor those in which
   // the retransmit unit waits on the QP context store or the prefetch unit,
-  // takes a flush record or hands out a completion. A release of its hold
-  // starts the count again, because a recovery of another QP may come first.
-  localparam int ACK_PATH_BOUND = 160;
+  // takes a flush record, hands out a completion or searches a QP's list for
+  // the WQE of a read error. A release of its hold starts the count again,
+  // because a recovery of another QP may come first. The longest case is a NAK
+  // at the head of the ACK queue that waits for its hold and its recovery.
+  localparam int ACK_PATH_BOUND = 950;
 
   logic        rtx_qpc_read;
+  logic        rtx_search;
   logic        ack_wait;
   logic        ack_excused;
   int unsigned ack_wait_cycles;
 
+  // the search takes two cycles per entry ahead of the failed WQE
+  assign rtx_search = u_rtx.u_recover.step_search;
+
   assign ack_wait = ack_valid && !ack_ready;
   assign ack_excused = pipe_stall || cq_stall || (qpc_req_valid[2] && !qpc_req_ready[2])
-      || rtx_qpc_read || (flush_valid && !flush_ready) || flush_rec_valid || cmpl_valid;
+      || rtx_qpc_read || (flush_valid && !flush_ready) || flush_rec_valid || cmpl_valid || rtx_search;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin

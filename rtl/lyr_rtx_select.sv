@@ -5,6 +5,7 @@
 module lyr_rtx_select
   import lyr_pkg::*;
 #(
+    parameter lyr_cfg_t CFG    = LYR_CFG,
     parameter type rtx_cfg_t   = lyr_pkg::rtx_cfg_t,
     parameter type issue_rec_t = lyr_pkg::issue_rec_t,
     parameter type ack_rec_t   = lyr_pkg::ack_rec_t,
@@ -14,7 +15,6 @@ module lyr_rtx_select
     parameter int  ISS_DEPTH   = 8,
     parameter int  ACK_DEPTH   = 8,
     parameter int  CFG_DEPTH   = 2,
-    parameter int  ERR_DEPTH   = 4,
     parameter int  FIRE_DEPTH  = 2
 ) (
     input  logic clk,
@@ -116,12 +116,11 @@ module lyr_rtx_select
   localparam int ACK_CNT_W = $clog2(ACK_DEPTH + 1);
 
   logic                            cfg_in_ready;
-  logic                            err_in_ready;
+  logic                            err_queued;
   logic                            fire_in_ready;
   logic                            err_head_valid;
   logic                            fire_head_valid;
   logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
-  logic [ $clog2(ERR_DEPTH+1)-1:0] err_count_unused;
   logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -129,11 +128,10 @@ module lyr_rtx_select
     else ready_en <= 1'b1;
   end
 
-  assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_head_valid
+  assign queued = iss_head_valid || ack_head_valid || cfg_head_valid || err_queued
       || fire_head_valid;
 
   assign rtx_cfg_ready = cfg_in_ready && ready_en;
-  assign rd_err_ready = err_in_ready && ready_en;
   assign fire_ready = fire_in_ready && ready_en;
 
   // the queue pointers wrap by overflow
@@ -240,19 +238,20 @@ module lyr_rtx_select
       .count    (cfg_count_unused)
   );
 
-  lyr_fifo #(
-      .T    (rd_err_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_err_valid && rd_err_ready),
-      .in_data  (rd_err),
-      .in_ready (err_in_ready),
-      .out_valid(err_head_valid),
-      .out_data (err_head),
-      .out_ready(err_pop),
-      .count    (err_count_unused)
+  lyr_rtx_errors #(
+      .CFG     (CFG),
+      .rd_err_t(rd_err_t)
+  ) u_errors (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready_en      (ready_en),
+      .rd_err_valid  (rd_err_valid),
+      .rd_err        (rd_err),
+      .rd_err_ready  (rd_err_ready),
+      .err_head_valid(err_head_valid),
+      .err_head      (err_head),
+      .err_pop       (err_pop),
+      .err_queued    (err_queued)
   );
 
   lyr_fifo #(
@@ -408,13 +407,21 @@ module lyr_rtx_select
   end
   assign iss_pop = take_iss;
 
+  // The QP comes from the waiting sources rather than the picks, so that
+  // only the issue record's port check is late on the QP table read address.
+  // It can differ from the picked record's QP only in a cycle without a row.
+  logic iss_row;
+
+  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
+      && iss_free;
+
   always_comb begin
     pick_qpn = ack_next.qpn;
-    if (take_cfg) pick_qpn = cfg_head.qpn;
-    else if (take_iss) pick_qpn = iss_head.qpn;
-    else if (take_rec) pick_qpn = hold_qpn;
-    else if (take_fire) pick_qpn = fire_head.qpn;
-    else if (take_flush) pick_qpn = flush_rec_qpn;
+    if (cfg_wait) pick_qpn = cfg_head.qpn;
+    else if (iss_row) pick_qpn = iss_head.qpn;
+    else if (rec_wait) pick_qpn = hold_qpn;
+    else if (fire_wait) pick_qpn = fire_head.qpn;
+    else if (flush_wait) pick_qpn = flush_rec_qpn;
   end
 
   // ===========================================================================
@@ -490,6 +497,13 @@ module lyr_rtx_select
       {take_cfg, take_iss, take_rec, take_fire, take_flush, take_ack, take_junk}
   ))
   else $error("lyr_rtx_select: two records picked in one cycle");
+
+  a_pick_qpn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_cfg || take_entry || take_rec || take_fire || take_flush || take_ack) |-> pick_qpn == (
+      take_cfg ? cfg_head.qpn : take_entry ? iss_head.qpn : take_rec ? hold_qpn
+      : take_fire ? fire_head.qpn : take_flush ? flush_rec_qpn : ack_next.qpn))
+  else $error("lyr_rtx_select: row read for QP %0d names another QP", pick_qpn);
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
