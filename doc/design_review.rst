@@ -10,7 +10,11 @@ worked concrete cases through the plan step by step (operations meeting on the s
 errors and resets in mid-operation) and recomputed its budgets. Every finding below was shown with a failing
 case and the plan was fixed before the RTL was written. A second reading of the plan against the
 requirements found the cases C1 to C6, which were entered the same way. The cases C7 to C9 were found while
-the recovery steps were integrated, each with its failing case worked through the design.
+the recovery steps were integrated, each with its failing case worked through the design. The cases P1 to
+P9 come from the review of the retransmit unit's overlapped record pipeline, which changed the
+architecture: its plan was checked in the pipeline model (Protocol models of go-back-N recovery, sections 3
+and 5), by back-to-back record stream tests written from the specification alone, and by top-level runs at
+the model's worst cases.
 
 2. Findings
 ===========
@@ -215,3 +219,71 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A MODIFY to ERROR of a QP already in error does nothing, and the retransmit unit sends no second
        error flush for a QP in error.
      - ``unit/prefetch::test_flush_meets_record_release``; ``tests/test_errors::test_modify_error_mid_message``
+   * - P1
+     - A second ACK record of a QP is picked while the first one walks. Its row read returns the row before
+       the first record's finish stage writes it, so the first record's retirements are lost.
+     - high
+     - The finish stage forwards the row it writes to a record of its QP in the bound or row stage, and no
+       record is picked while another record of its QP is in the row stage.
+     - ``unit/rtx::test_back_to_back_same_qp``; ``unit/rtx::test_back_to_back_alternating``; assertion
+       ``a_qp_order``
+   * - P2
+     - A sequence NAK of QP 0 passes its check at DECIDE. In that cycle an ACK record of QP 1 is picked, and
+       if only the bound and row stages are cancelled it walks, completes and pops the waiting NAK from the
+       queue head.
+     - high
+     - The cancel also removes the record picked in the NAK's DECIDE cycle.
+     - ``unit/rtx::test_nak_after_ack``; ``make model`` (pipeline model, rule taken out fails)
+   * - P3
+     - An append pops the free list at the pick stage while the finish stage splices a retired chain onto
+       it, so one of the two updates of the free head is lost.
+     - high
+     - An issue record is picked only while the finish stage is empty and the walk cannot start it in the
+       next cycle.
+     - ``unit/rtx::test_issue_during_walk``; assertion ``a_free_list_order``
+   * - P4
+     - An ACK record of a QP is picked while an issue record of that QP waits in the issue queue, so it is
+       applied before a packet that was sent ahead of it.
+     - medium
+     - An ACK record is picked only while no queued issue record names its QP, except while the head issue
+       record waits for a free tracking entry.
+     - ``unit/rtx::test_ack_with_append``; assertion ``a_issue_before_ack``
+   * - P5
+     - An ACK record enters DECIDE in the cycle in which a Read extension writes the pool, so its first walk
+       read is deferred and a walk of n entries takes n + 3 cycles, not n + 2.
+     - low
+     - The architecture and the ACK path bound allow the extra cycle.
+     - ``make model`` (walk time bound of the pipeline model)
+   * - P6
+     - Software moves QP 0 to error while an issue record of QP 0 waits behind an ACK record of QP 0. If
+       issue records stop as soon as the MODIFY is queued, the HOLD_ACK behind that issue record is never
+       taken and the hold never completes.
+     - high
+     - Only a configuration record that is not a MODIFY to ERROR or RESET stops issue records while it
+       waits. A MODIFY takes its hold first.
+     - ``make model`` (pipeline model); ``tests/test_errors::test_modify_error_mid_message``
+   * - P7
+     - Seven QPs fail a payload read while twelve others stream 4 KB Writes. The retransmit unit's four-entry
+       read error queue fills with QPs waiting for their holds, the payload streamer waits to report the
+       seventh, and the held QPs' HOLD_ACKs wait in the segmenter behind DMA commands that need reorder
+       regions only the streamer frees. No frame leaves.
+     - high
+     - The retransmit unit keeps one pending read error per QP in place of the queue, so the streamer never
+       waits on another QP's hold.
+     - ``tests/test_holds::test_read_errors_many_qps``
+   * - P8
+     - Twelve QPs send 28-byte Sends of 14 SGEs that each start on the last byte of a 512-byte block while
+       one request is lost. The hold for the rewind is acknowledged after 270 counted cycles, against the
+       96 asserted.
+     - medium
+     - The hold bounds are derived from the segmenter's stages and token limits (882 cycles for the
+       retransmit unit, 509 for the registers) and asserted at the top.
+     - ``tests/test_holds::test_hold_fragmented``
+   * - P9
+     - A NAK reaches DECIDE while an older ACK record of another QP waits in the finish stage for a Read
+       gate message. The passing NAK sends the pick pointer back to the queue head, which is that older
+       record, so it is counted as not picked and applied twice.
+     - high
+     - A NAK enters the walk stage only when the finish stage will be empty in its DECIDE cycle, so a NAK
+       that passes its check is at the head of the ACK queue.
+     - ``unit/rtx::test_nak_behind_finish_wait``; ``tests/test_records::test_random_record_stream``
