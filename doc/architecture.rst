@@ -318,6 +318,9 @@ that cover them are listed in the following table.
 | Read gate message or timer command of F       | F waits for an empty gate message queue and timer command     |
 |                                               | room                                                          |
 +-----------------------------------------------+---------------------------------------------------------------+
+| NAK passing its check while an older ACK      | a NAK enters W only when F is empty or finishes in that       |
+| record waits in F                             | cycle, and not in the cycle in which the walk stops           |
++-----------------------------------------------+---------------------------------------------------------------+
 
 4.2.3 Records that stay queued
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -330,7 +333,8 @@ reads the queue through a second pointer that runs ahead of the head.
 A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
 missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both
 cases the records picked after it are cancelled from C and B and the pick pointer returns to the head, so
-they are picked again after the recovery. The cancel also covers the ACK record picked in the cycle of the
+they are picked again after the recovery. The head is the NAK or the implied record itself, because a NAK in
+B waits until F will be empty in its DECIDE cycle, so nothing older is left in a stage when it passes. The cancel also covers the ACK record picked in the cycle of the
 cancel, which never enters C. The pick rules keep B and C free of ACK records while a NAK is in DECIDE, but P
 can pick the next record because the NAK's wait is not registered yet, and that record would otherwise walk,
 complete and pop the waiting NAK from the head of the queue. C and B change no state, so cancelling them has no other effect.

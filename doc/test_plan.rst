@@ -164,6 +164,13 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 |                                                        | swapped Read responses, build commands among ACK |
 |                                                        | bursts, random record streams with edited ACKs   |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_holds::test_read_errors_many_qps``        | payload read errors on 7 and 12 QPs beside 12    |
+|                                                        | streaming QPs with a 300-cycle read latency      |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_holds::test_hold_fragmented``             | a hold behind request packets of 14 SGEs that    |
+|                                                        | each cross a 512-byte block, longest hold        |
+|                                                        | reported                                         |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_cover::test_stale_response_after_replay`` | a stale Read response ignored after a replay     |
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
