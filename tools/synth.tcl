@@ -173,7 +173,13 @@ foreach module $units {
 # Synthesis
 # =============================================================================
 
-synthesize
+# stages for the equivalence checker, when asked for
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file mkdir $::env(SYNTH_STAGES)
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 

@@ -1,0 +1,152 @@
+# =============================================================================
+# gates.mk : equivalence and simulation of the netlists
+# =============================================================================
+
+EQUIV ?= eqcheck
+
+GATES_DIR     := $(BUILD_DIR)/gates
+GATES_THREADS ?= 3
+EQUIV_WALL_S  ?= 2400
+EQUIV_RSS_GB  ?= 12
+
+SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
+
+# routed netlist, and the top parameters of its reduced size from the layout config
+ROUTED_NETLIST ?= $(BUILD_DIR)/pnr/$(TOP)/final.v
+ROUTED_STAGES  ?=
+ROUTED_CONFIG  ?= pnr/config.mk
+ROUTED_PARAMS  ?= $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *CFG *//p' $(ROUTED_CONFIG) 2>/dev/null)
+
+.PHONY: gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim gates-test
+
+# every check runs, so that one failure does not hide the others
+gates:
+	@$(MAKE) --no-print-directory -k gates-equiv gates-sim gates-test
+
+# =============================================================================
+# Synthesis stages
+# =============================================================================
+
+# The checker is guided by the inner stages of the run that wrote the netlist,
+# so every full synthesis keeps them beside it. They leave the netlist as it is.
+SYNTH_STAGES := $(SYNTH_DIR)/stages
+
+synth: SYNTH_ENV += SYNTH_STAGES='$(SYNTH_STAGES)'
+
+# =============================================================================
+# Equivalence
+# =============================================================================
+
+EQUIV_LIBS     = $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)
+EQUIV_REF_ARGS = --top $(TOP) $(addprefix --lib ,$(EQUIV_LIBS)) -D LYR_ASAP7 \
+                 -f $(MODEL_LIST) -f $(FILELIST)
+
+# The checker refuses links and inputs in its own folder, so every input is
+# copied into in/ below the folder that it runs in.
+#
+# $(call equiv_job,NAME,NETLIST,STAGES,REFERENCE_ARGS) proves one netlist
+# equal to the RTL. Exit code 0 is the only pass: 1 is a difference, 2 no
+# answer within the budget, 3 and above a refused input.
+define equiv_job
+	@test -s $(2) || { echo "equiv: $(1): no netlist at $(2)"; exit 1; }
+	@echo "== equiv: $(1) netlist against the RTL"
+	@rm -rf $(GATES_DIR)/equiv/$(1) && mkdir -p $(GATES_DIR)/equiv/$(1)/in
+	@$(SYNTH) ref $(EQUIV_REF_ARGS) $(4) \
+	    -o $(GATES_DIR)/equiv/$(1)/in/ref.v --findings $(GATES_DIR)/equiv/$(1)/ref.findings \
+	    > $(GATES_DIR)/equiv/$(1)/ref.log 2>&1 \
+	    || { tail -20 $(GATES_DIR)/equiv/$(1)/ref.log; echo "equiv: $(1): no reference"; exit 1; }
+	@cp $(2) $(GATES_DIR)/equiv/$(1)/in/net.v
+	@if [ -n "$(3)" ]; then cp -r $(3) $(GATES_DIR)/equiv/$(1)/in/stages; fi
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(TOP)'"; \
+	   echo "verilog_design2_top: '$(TOP)'"; \
+	   echo "liberty_files: [$(foreach lib,$(EQUIV_LIBS),'$(lib)',)]" | sed 's/,]$$/]/'; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   if [ -n "$(3)" ]; then echo "hints: ['in/stages']"; fi; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'equiv.log'"; \
+	   echo "threads: $(GATES_THREADS)"; \
+	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	   echo "budget_rss_gb: $(EQUIV_RSS_GB)"; } > $(GATES_DIR)/equiv/$(1)/job.yaml
+	@start=$$(date +%s); \
+	cd $(GATES_DIR)/equiv/$(1) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	grep -h 'Verdict' run.log | tail -1; \
+	echo "equiv: $(1): exit code $$status after $$seconds s, log in $(GATES_DIR)/equiv/$(1)"; \
+	exit $$status
+endef
+
+gates-equiv:
+	@$(MAKE) --no-print-directory -k gates-equiv-synth gates-equiv-routed
+
+gates-equiv-synth:
+	@test -d $(SYNTH_STAGES) || { echo "equiv: synth: no stages in $(SYNTH_STAGES), run make synth"; exit 1; }
+	$(call equiv_job,synth,$(SYNTH_NETLIST),$(SYNTH_STAGES),)
+
+gates-equiv-routed:
+	@test -n "$(ROUTED_PARAMS)" || { echo "equiv: routed: no top parameters in $(ROUTED_CONFIG)"; exit 1; }
+	$(call equiv_job,routed,$(ROUTED_NETLIST),$(ROUTED_STAGES),-G "CFG=$(ROUTED_PARAMS)")
+
+# =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+# kit cell models, without timing, and the RAM macro models
+GATE_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+              $(ASAP7_DIR)/verilog/stdcell/empty.v $(ASAP7_MODELS)
+GATE_SIM    = $(SIM) sim -nospecify --timescale 1ns/1ps --threads $(GATES_THREADS)
+
+GATES_SEED        ?= 1
+GATES_TEST_MODULE ?= test_basic
+GATES_TEST        ?= test_registers
+
+# Every flop and RAM word starts unknown. A failed check ends the run with
+# $$error or $$fatal, and a run that stops early lacks the closing line.
+gates-sim:
+	@test -s $(SYNTH_NETLIST) || { echo "gates: no synthesized netlist, run make synth"; exit 1; }
+	@mkdir -p $(GATES_DIR)/reset
+	@echo "== gates: synthesized netlist from an unknown state through reset"
+	@start=$$(date +%s); \
+	$(GATE_SIM) $(GATE_MODELS) $(SYNTH_NETLIST) -f dv/gates/tb_gates_reset.f \
+	    --top tb_gates_reset --seed $(GATES_SEED) > $(GATES_DIR)/reset/sim.log 2>&1; \
+	status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	grep -E '^(ERROR|FATAL)' $(GATES_DIR)/reset/sim.log | head -20; \
+	grep -h '^reset from unknown state' $(GATES_DIR)/reset/sim.log; \
+	grep -q '^reset from unknown state: every' $(GATES_DIR)/reset/sim.log || status=1; \
+	echo "gates: reset from an unknown state: exit code $$status after $$seconds s"; \
+	exit $$status
+
+# A failed cocotb test still exits 0, so the results file decides.
+COCOTB_VPI      = $(shell cocotb-config --lib-name-path vpi icarus)
+COCOTB_PYTHON   = $(shell $(PYTHON) -m cocotb_tools.config --python-bin)
+COCOTB_GPI      = $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+GATES_TEST_DIR  = $(GATES_DIR)/top
+
+gates-test:
+	@test -s $(SYNTH_NETLIST) || { echo "gates: no synthesized netlist, run make synth"; exit 1; }
+	@rm -rf $(GATES_TEST_DIR) && mkdir -p $(GATES_TEST_DIR)
+	@echo "== gates: $(GATES_TEST_MODULE).$(GATES_TEST) on the synthesized netlist"
+	@start=$$(date +%s); \
+	cd $(GATES_TEST_DIR) && \
+	COCOTB_TEST_MODULES=$(GATES_TEST_MODULE) \
+	COCOTB_TEST_FILTER='^$(GATES_TEST_MODULE)\.$(GATES_TEST)$$' \
+	COCOTB_TOPLEVEL=$(TOP) \
+	COCOTB_RESULTS_FILE=results.xml \
+	COCOTB_RANDOM_SEED=$(GATES_SEED) \
+	PYGPI_PYTHON_BIN='$(COCOTB_PYTHON)' \
+	GPI_USERS='$(COCOTB_GPI)' \
+	PYTHONPATH='$(CURDIR)/dv/tests:$(CURDIR)/dv' \
+	PYTHONDONTWRITEBYTECODE=1 \
+	$(GATE_SIM) -vpi $(COCOTB_VPI) $(abspath $(GATE_MODELS) $(SYNTH_NETLIST)) \
+	    --top $(TOP) > sim.log 2>&1; \
+	status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "gates: simulator exit code $$status after $$seconds s"; \
+	cd $(CURDIR) && $(PYTHON) dv/gates/results.py $(GATES_TEST_DIR)/results.xml $(GATES_TEST)
