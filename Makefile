@@ -26,6 +26,7 @@ SLANG_LINT     := $(SLANG) --top $(TOP) -Werror
 all: lint elab test
 
 include tools/flow.mk
+include tools/gates.mk
 
 # =============================================================================
 # Lint

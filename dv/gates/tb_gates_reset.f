@@ -1,0 +1,3 @@
+rtl/lyr_pkg.sv
+dv/gates/tb_gates_ram_watch.sv
+dv/gates/tb_gates_reset.sv
