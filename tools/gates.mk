@@ -104,7 +104,7 @@ GATE_SIM    = $(SIM) sim -nospecify --timescale 1ns/1ps --threads $(GATES_THREAD
 
 GATES_SEED        ?= 1
 GATES_TEST_MODULE ?= test_basic
-GATES_TEST        ?= test_registers
+GATES_TEST        ?= test_opcodes
 
 # Every flop and RAM word starts unknown. A failed check ends the run with
 # $$error or $$fatal, and a run that stops early lacks the closing line.
