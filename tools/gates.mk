@@ -9,6 +9,10 @@ GATES_THREADS ?= 3
 EQUIV_WALL_S  ?= 2400
 EQUIV_RSS_GB  ?= 12
 
+# Registers are related only from reset on, as the netlist may code a state
+# machine otherwise. The cycles cover the reset synchronizer.
+EQUIV_RESET_CYCLES ?= 4
+
 SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
 
 # routed netlist, and the top parameters of its reduced size from the layout config
@@ -67,6 +71,8 @@ define equiv_job
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   echo "reset: {rst_n: 0}"; \
+	   echo "reset_cycles: $(EQUIV_RESET_CYCLES)"; \
 	   if [ -n "$(3)" ]; then echo "hints: ['in/stages']"; fi; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'equiv.log'"; \
