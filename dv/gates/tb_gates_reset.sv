@@ -11,7 +11,7 @@ module tb_gates_reset;
   localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 2000;
   localparam int APB_TIMEOUT = 16;
-  localparam logic [APB_ADDR_W-1:0] REG_ID = '0;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
 
   // ===========================================================================
   // Ports
@@ -134,9 +134,9 @@ module tb_gates_reset;
   // Control outputs
   // ===========================================================================
 
-  int  cycle;
-  int  failures;
-  bit  checking;
+  int cycle;
+  int failures;
+  bit checking;
 
   task automatic expect_known(input string name, input logic value);
     if ($isunknown(value)) begin
