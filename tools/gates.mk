@@ -15,9 +15,10 @@ EQUIV_RESET_CYCLES ?= 4
 
 SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
 
-# routed netlist, and the top parameters of its reduced size from the layout config
+# routed netlist, the stages of its synthesis if kept, and the top parameters
+# of its reduced size from the layout config
 ROUTED_NETLIST ?= $(BUILD_DIR)/pnr/$(TOP)/final.v
-ROUTED_STAGES  ?=
+ROUTED_STAGES  ?= $(wildcard $(BUILD_DIR)/pnr/$(TOP)/stages)
 ROUTED_CONFIG  ?= pnr/config.mk
 ROUTED_PARAMS  ?= $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *CFG *//p' $(ROUTED_CONFIG) 2>/dev/null)
 
