@@ -27,6 +27,7 @@ all: lint elab test
 
 include tools/flow.mk
 include tools/pnr.mk
+include tools/gates.mk
 
 # =============================================================================
 # Lint
@@ -91,10 +92,15 @@ synth:
 .PHONY: pnr
 
 # outside CI
+# The layout checks and the netlist checks both run, so that one failure does
+# not hide the others.
 pnr:
 	$(call pnr_synth)
 	$(call pnr_layout)
-	$(call pnr_signoff)
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-signoff || status=1; \
+	$(MAKE) --no-print-directory gates || status=1; \
+	exit $$status
 
 # =============================================================================
 # Tests
