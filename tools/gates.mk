@@ -13,6 +13,11 @@ EQUIV_RSS_GB  ?= 12
 # machine otherwise. The cycles cover the reset synchronizer.
 EQUIV_RESET_CYCLES ?= 4
 
+# Registers without a reset hold datapath values only, so they may start at
+# any value that the reset leaves them, taken alike in both designs. A pass
+# under this key says so in its pass line.
+EQUIV_UNSET ?= chosen_after_reset
+
 SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
 
 # routed netlist, the stages of its synthesis if kept, and the top parameters
@@ -74,6 +79,7 @@ define equiv_job
 	   echo "clock: ['clk']"; \
 	   echo "reset: {rst_n: 0}"; \
 	   echo "reset_cycles: $(EQUIV_RESET_CYCLES)"; \
+	   echo "unset_registers: $(EQUIV_UNSET)"; \
 	   if [ -n "$(3)" ]; then echo "hints: ['in/stages']"; fi; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'equiv.log'"; \
