@@ -38,6 +38,9 @@ from .model import (
 
 SEND_OPCODES = (OP_SEND_FIRST, OP_SEND_MIDDLE, OP_SEND_LAST, OP_SEND_ONLY)
 
+# build commands the record port may hold, which RSP_FREE does not count
+PORT_HELD = 2
+
 # -----------------------------------------------------------------------------
 # Record port
 # -----------------------------------------------------------------------------
@@ -395,12 +398,14 @@ class LocalResponder:
         return await self._issue(qpn, record, packets, True)
 
     async def _issue(self, qpn, record, packets, is_read):
-        # RSP_FREE less the commands sent since it was read must stay above zero
+        # RSP_FREE less the commands that the port may hold and less the commands
+        # sent since it was read must stay above zero
         polls = 0
         while self.credit <= 0:
-            self.credit = await self.read_free()
-            if self.credit > RSP_QUEUE:
-                self.checker.fault(f"RSP_FREE reads {self.credit}, more than the {RSP_QUEUE} entries")
+            free = await self.read_free()
+            if free > RSP_QUEUE:
+                self.checker.fault(f"RSP_FREE reads {free}, more than the {RSP_QUEUE} entries")
+            self.credit = free - PORT_HELD
             if self.credit <= 0:
                 polls += 1
                 if polls > self.poll_limit:
