@@ -32,17 +32,28 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO    = 5 5
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/macro_place.tcl
 
 # =============================================================================
 # Corners
 # =============================================================================
 
 # The macro libraries count time in ns and the cells in ps, so they come last.
-export CORNER       = WC
-export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER         = WC
+export TIMING_CORNERS = WC BC
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Each corner is timed in a constraint mode of its own, so that the port clock
+# takes that corner's clock tree latency. CORNERS is left unset, because the
+# flow would then define corners that share one mode, and the hook below builds
+# the modes and scenes after every step has loaded the design.
+export CORNER_MODES_TCL = $(PROJECT_DIR)/pnr/corner_modes.tcl
+STEPS_AFTER_SYNTHESIS = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT \
+                        GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+                        GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
+$(foreach step,$(STEPS_AFTER_SYNTHESIS),$(eval export PRE_$(step)_TCL = $(CORNER_MODES_TCL)))
 
 # =============================================================================
 # Floorplan and placement

@@ -9,6 +9,7 @@ if {[file exists $::env(RESULTS_DIR)/6_final.sdc]} {
 } else {
   load_design 6_final.odb 6_1_fill.sdc
 }
+source $::env(CORNER_MODES_TCL)
 
 set block        [ord::get_db_block]
 set microns      [$block getDbUnitsPerMicron]
