@@ -81,7 +81,10 @@ endef
 # Single steps
 # =============================================================================
 
-.PHONY: pnr-layout pnr-signoff
+.PHONY: pnr-synth pnr-layout pnr-signoff
+
+pnr-synth:
+	$(call pnr_synth)
 
 # layout and check again on the netlist of the last synthesis
 pnr-layout:
