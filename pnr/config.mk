@@ -14,7 +14,7 @@ export DESIGN_NICKNAME = lyr_rnic_tx
 
 export VERILOG_FILES   = $(addprefix $(PROJECT_DIR)/,$(shell cat $(PROJECT_DIR)/rtl/lyr_rnic_tx.f))
 export VERILOG_DEFINES = -D LYR_ASAP7
-export SDC_FILE        = $(PROJECT_DIR)/pnr/lyr_rnic_tx.sdc
+export SDC_FILE        = $(PROJECT_DIR)/syn/lyr_rnic_tx.sdc
 
 # Reduced size of the whole top. Every unit, port and pipeline stage stays, and
 # only the per-QP state, the WQE buffer, the tracking pool, the response queue
