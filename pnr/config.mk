@@ -28,7 +28,18 @@ export VERILOG_TOP_PARAMS = CFG '{num_qp:128,wqe_slots:32,qp_slot_cap:16,read_ta
 
 MACROS = $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/lyr_asap7_models.f)))
 
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The platform's 128x64 register file draws its M4 supply stripes 0.024 um from
+# the signal pins, under the 0.072 um that wide metal needs, so every wire into
+# a pin beside a stripe is a violation. The layout reads a copy with the stripes
+# pulled back to 0.096 um, where the 64x64 register file has them.
+MACRO_LEF_DIR  = $(PROJECT_DIR)/build/pnr/lef
+TRIMMED_MACROS = fakeregfile_128x64
+$(foreach macro,$(TRIMMED_MACROS),$(shell mkdir -p $(MACRO_LEF_DIR) && \
+    sed -e 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
+        $(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef > $(MACRO_LEF_DIR)/$(macro).lef))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(if $(filter $(TRIMMED_MACROS),$(macro)),\
+                             $(MACRO_LEF_DIR),$(PLATFORM_DIR)/lef)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
