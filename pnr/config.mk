@@ -31,8 +31,9 @@ MACROS = $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/lyr_asap7_models.f))
 # The platform's 128x64 register file draws its M4 supply stripes 0.024 um from
 # the signal pins, under the 0.072 um that wide metal needs, so every wire into
 # a pin beside a stripe is a violation. The layout reads a copy with the stripes
-# pulled back to 0.096 um, where the 64x64 register file has them.
-MACRO_LEF_DIR  = $(PROJECT_DIR)/build/pnr/lef
+# pulled back to 0.096 um, where the 64x64 register file has them. The copy is
+# made outside the repository at every run.
+MACRO_LEF_DIR ?= $(or $(TMPDIR),/tmp)/lyr_rnic_tx_pnr_lef
 TRIMMED_MACROS = fakeregfile_128x64
 $(foreach macro,$(TRIMMED_MACROS),$(shell mkdir -p $(MACRO_LEF_DIR) && \
     sed -e 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
