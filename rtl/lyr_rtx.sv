@@ -1026,12 +1026,6 @@ module lyr_rtx
   assign b_rel_live_less = row_b.mode.run.live + ~row_b.una;
   assign b_rel_horizon   = row_b.mode.run.horizon - row_b.una;
 
-  // During a replay the window reaches at least to the horizon, and nothing at
-  // or past the live PSN is acknowledged. A Read response there is dropped, and
-  // an ACK or NAK is cut back to it.
-  assign b_replay_on     = row_b.state == QPS_RTS && row_b.mode.run.replay;
-  assign b_clamp         = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
-
   // The window compares of (a - base) < (b - base) are made from three
   // compares side by side instead of a subtraction ahead of a compare,
   // because they end on the slowest path of the stage.
@@ -1048,13 +1042,21 @@ module lyr_rtx
   logic b_walk_below_horizon;
   logic b_plus_below_next;
   logic b_plus_below_horizon;
+  logic b_live_below_plus;
 
   assign b_walk_below_next    = relative_less(b_rec.walk_psn, row_b.nxt, row_b.una);
   assign b_walk_below_horizon = relative_less(b_rec.walk_psn, row_b.mode.run.horizon, row_b.una);
   assign b_plus_below_next    = relative_less(b_rec.psn_plus, row_b.nxt, row_b.una);
   assign b_plus_below_horizon = relative_less(b_rec.psn_plus, row_b.mode.run.horizon, row_b.una);
+  assign b_live_below_plus    = relative_less(row_b.mode.run.live, b_rec.psn_plus, row_b.una);
   assign b_walk_in_window     = b_walk_below_next || b_replay_on && b_walk_below_horizon;
   assign b_plus_in_window     = b_plus_below_next || b_replay_on && b_plus_below_horizon;
+
+  // During a replay the window reaches at least to the horizon, and nothing at
+  // or past the live PSN is acknowledged. A Read response there is dropped, and
+  // an ACK or NAK is cut back to it.
+  assign b_replay_on          = row_b.state == QPS_RTS && row_b.mode.run.replay;
+  assign b_clamp              = b_replay_on && b_live_below_plus && !b_rec.is_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_valid <= 1'b0;
@@ -1208,7 +1210,7 @@ module lyr_rtx
       psn_plus     <= b_rec.psn_plus;
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
-      rsp_beyond   <= b_replay_on && b_rel_psn_plus > b_rel_live && b_rec.is_rsp;
+      rsp_beyond   <= b_replay_on && b_live_below_plus && b_rec.is_rsp;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
