@@ -242,6 +242,11 @@ The QP table and the link RAM have one read and one write port, and the pool has
 only in P and written only in C and F. ACK records register the row in C and compute their relative PSNs in
 B, so no arithmetic follows the table read in the cycle of the read.
 
+The write commands of the QP table and the link RAM are registered once before the macros, so their write
+pins are driven by flops and wire alone. A read of a word whose write is still in that register returns the
+registered data, so both memories behave as if written in the cycle of the command. The unit stays active
+until a registered write has reached its macro.
+
 A record for one entry spends three cycles in W: DECIDE issues the read of the list head, the next cycle
 registers the entry, and the third decides to retire it and stops the walk. The record passes to F in the
 cycle after the stop, and the next record enters DECIDE in that same cycle, so ACK records of different QPs

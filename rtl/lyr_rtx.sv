@@ -218,6 +218,69 @@ module lyr_rtx
   logic    [PTR_W-1:0] link_waddr;
   logic    [PTR_W-1:0] link_wdata;
 
+  // The write commands of the table and the links are registered, so the
+  // macro pins are loaded by a flop and wire only. A read of a word whose
+  // write still waits in that register returns the registered data, so both
+  // memories behave as if written in the cycle of the command. The address
+  // compare is made after the read, from flops, to keep it off the pick path.
+  logic                table_we;
+  logic    [QPN_W-1:0] table_waddr;
+  qp_row_t             table_wdata;
+  qp_row_t             table_rdata;
+  logic    [QPN_W-1:0] table_raddr;
+  logic                table_landed;
+  logic    [QPN_W-1:0] table_landed_addr;
+  qp_row_t             table_landed_data;
+
+  logic                links_we;
+  logic    [PTR_W-1:0] links_waddr;
+  logic    [PTR_W-1:0] links_wdata;
+  logic    [PTR_W-1:0] links_rdata;
+  logic    [PTR_W-1:0] links_raddr;
+  logic                links_landed;
+  logic    [PTR_W-1:0] links_landed_addr;
+  logic    [PTR_W-1:0] links_landed_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_we     <= 1'b0;
+      table_landed <= 1'b0;
+      links_we     <= 1'b0;
+      links_landed <= 1'b0;
+    end else begin
+      table_we <= row_we;
+      links_we <= link_we;
+      if (row_re) table_landed <= table_we;
+      if (link_re) links_landed <= links_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_we) begin
+      table_waddr <= row_waddr;
+      table_wdata <= row_wdata;
+    end
+    if (link_we) begin
+      links_waddr <= link_waddr;
+      links_wdata <= link_wdata;
+    end
+    if (row_re) begin
+      table_raddr       <= row_raddr;
+      table_landed_addr <= table_waddr;
+      table_landed_data <= table_wdata;
+    end
+    if (link_re) begin
+      links_raddr       <= link_raddr;
+      links_landed_addr <= links_waddr;
+      links_landed_data <= links_wdata;
+    end
+  end
+
+  assign row_rdata = (table_landed && table_landed_addr == table_raddr) ? table_landed_data
+      : table_rdata;
+  assign link_rdata = (links_landed && links_landed_addr == links_raddr) ? links_landed_data
+      : links_rdata;
+
   // An issue record and an ACK record each read and write a row, so the
   // table and the links take one read and one write per cycle.
   lyr_ram_1r1w #(
@@ -227,10 +290,10 @@ module lyr_rtx
       .clk  (clk),
       .re   (row_re),
       .raddr(row_raddr),
-      .rdata(row_rdata),
-      .we   (row_we),
-      .waddr(row_waddr),
-      .wdata(row_wdata)
+      .rdata(table_rdata),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata)
   );
 
   lyr_ram_1p #(
@@ -252,10 +315,10 @@ module lyr_rtx
       .clk  (clk),
       .re   (link_re),
       .raddr(link_raddr),
-      .rdata(link_rdata),
-      .we   (link_we),
-      .waddr(link_waddr),
-      .wdata(link_wdata)
+      .rdata(links_rdata),
+      .we   (links_we),
+      .waddr(links_waddr),
+      .wdata(links_wdata)
   );
 
   // ===========================================================================
@@ -1462,7 +1525,7 @@ module lyr_rtx
 
   assign active = state != ST_IDLE || c_valid || b_valid || fin_valid || queued || cmpl_valid
       || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0 || hold_busy
-      || tmr_cmd_valid || tmr_active || block_count != '0;
+      || tmr_cmd_valid || tmr_active || block_count != '0 || table_we || links_we;
 
   logic unused_inputs;
   assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid,
