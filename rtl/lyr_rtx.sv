@@ -1083,11 +1083,38 @@ module lyr_rtx
 
   // Positions are taken relative to the oldest unacknowledged PSN, from the
   // registered row, so no arithmetic follows the table read.
-  assign b_rel_psn       = b_rec.walk_psn - row_b.una;
-  assign b_rel_psn_plus  = b_rec.psn_plus - row_b.una;
-  assign b_rel_live      = row_b.mode.run.live - row_b.una;
-  assign b_rel_live_less = row_b.mode.run.live + ~row_b.una;
-  assign b_rel_horizon   = row_b.mode.run.horizon - row_b.una;
+  localparam int PSN_LOW_W = PSN_W / 2;
+  localparam int PSN_HIGH_W = PSN_W - PSN_LOW_W;
+
+  // Subtracts and compares of the stage are split in two halves, with the
+  // upper half formed for both carries, because synthesis maps a 24-bit
+  // subtract to a ripple chain that takes most of the cycle.
+  function automatic logic [PSN_W-1:0] psn_minus(input logic [PSN_W-1:0] a,
+                                                 input logic [PSN_W-1:0] b, input logic borrow);
+    logic [PSN_LOW_W:0] low;
+    logic [PSN_HIGH_W-1:0] high_carry;
+    logic [PSN_HIGH_W-1:0] high_plain;
+    low = {1'b0, a[PSN_LOW_W-1:0]} + {1'b0, ~b[PSN_LOW_W-1:0]} + (PSN_LOW_W + 1)'(!borrow);
+    high_plain = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W];
+    high_carry = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W] + 1'b1;
+    return {low[PSN_LOW_W] ? high_carry : high_plain, low[PSN_LOW_W-1:0]};
+  endfunction
+
+  function automatic logic psn_below(input logic [PSN_W-1:0] a, input logic [PSN_W-1:0] b);
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    high_less  = a[PSN_W-1:PSN_LOW_W] < b[PSN_W-1:PSN_LOW_W];
+    high_equal = a[PSN_W-1:PSN_LOW_W] == b[PSN_W-1:PSN_LOW_W];
+    low_less   = a[PSN_LOW_W-1:0] < b[PSN_LOW_W-1:0];
+    return high_less || high_equal && low_less;
+  endfunction
+
+  assign b_rel_psn       = psn_minus(b_rec.walk_psn, row_b.una, 1'b0);
+  assign b_rel_psn_plus  = psn_minus(b_rec.psn_plus, row_b.una, 1'b0);
+  assign b_rel_live      = psn_minus(row_b.mode.run.live, row_b.una, 1'b0);
+  assign b_rel_live_less = psn_minus(row_b.mode.run.live, row_b.una, 1'b1);
+  assign b_rel_horizon   = psn_minus(row_b.mode.run.horizon, row_b.una, 1'b0);
 
   // The window compares of (a - base) < (b - base) are made from three
   // compares side by side instead of a subtraction ahead of a compare,
@@ -1096,9 +1123,9 @@ module lyr_rtx
                                          input logic [PSN_W-1:0] base);
     logic a_wrapped;
     logic b_wrapped;
-    a_wrapped = a < base;
-    b_wrapped = b < base;
-    return (a_wrapped == b_wrapped) ? a < b : b_wrapped;
+    a_wrapped = psn_below(a, base);
+    b_wrapped = psn_below(b, base);
+    return (a_wrapped == b_wrapped) ? psn_below(a, b) : b_wrapped;
   endfunction
 
   logic b_walk_below_next;
@@ -1286,7 +1313,7 @@ module lyr_rtx
       rel_psn       <= b_clamp ? b_rel_live_less : b_rel_psn;
       rel_psn_plus  <= b_clamp ? b_rel_live : b_rel_psn_plus;
       rel_horizon   <= b_rel_horizon;
-      una_minus_one <= row_b.una - 1'b1;
+      una_minus_one <= psn_minus(row_b.una, PSN_W'(1), 1'b0);
     end
   end
 
