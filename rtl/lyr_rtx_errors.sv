@@ -41,24 +41,33 @@ module lyr_rtx_errors
   logic                  pick_valid;
   logic    [  QPN_W-1:0] pick_qpn;
   logic                  in_new;
+  logic                  in_pending;
   logic    [COUNT_W-1:0] pending_count;
 
   assign rd_err_ready = ready_en;
 
+  // The pending bit of the reported QP is looked up as the report is taken,
+  // with this cycle's set and clear applied, to keep the 1,024-way select
+  // off the path into the pending bits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid <= 1'b0;
-      in_err   <= '0;
+      in_valid   <= 1'b0;
+      in_err     <= '0;
+      in_pending <= 1'b0;
     end else begin
       in_valid <= rd_err_valid && rd_err_ready;
-      if (rd_err_valid && rd_err_ready) in_err <= rd_err;
+      if (rd_err_valid && rd_err_ready) begin
+        in_err     <= rd_err;
+        in_pending <= pending[rd_err.qpn] && !(err_pop && pick_qpn == rd_err.qpn)
+            || in_new && in_err.qpn == rd_err.qpn;
+      end
     end
   end
 
   // A QP is halted in the payload DMA after its first failed packet, so a
   // second report of a pending QP comes only after a context write. The
   // first report is kept, as the error move acts on it.
-  assign in_new = in_valid && (!pending[in_err.qpn] || err_pop && pick_qpn == in_err.qpn);
+  assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn);
 
   // ===========================================================================
   // Pending bits
@@ -150,6 +159,10 @@ module lyr_rtx_errors
   a_head_pending :
   assert property (@(posedge clk) disable iff (!rst_n) err_head_valid |-> pick_valid && pending[pick_qpn])
   else $error("lyr_rtx_errors: picked QP %0d has no pending read error", pick_qpn);
+
+  a_in_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_pending == pending[in_err.qpn])
+  else $error("lyr_rtx_errors: early pending lookup of QP %0d is stale", in_err.qpn);
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_count == COUNT_W'($countones(
