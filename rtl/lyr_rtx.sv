@@ -218,6 +218,69 @@ module lyr_rtx
   logic    [PTR_W-1:0] link_waddr;
   logic    [PTR_W-1:0] link_wdata;
 
+  // The write commands of the table and the links are registered, so the
+  // macro pins are loaded by a flop and wire only. A read of a word whose
+  // write still waits in that register returns the registered data, so both
+  // memories behave as if written in the cycle of the command. The address
+  // compare is made after the read, from flops, to keep it off the pick path.
+  logic                table_we;
+  logic    [QPN_W-1:0] table_waddr;
+  qp_row_t             table_wdata;
+  qp_row_t             table_rdata;
+  logic    [QPN_W-1:0] table_raddr;
+  logic                table_landed;
+  logic    [QPN_W-1:0] table_landed_addr;
+  qp_row_t             table_landed_data;
+
+  logic                links_we;
+  logic    [PTR_W-1:0] links_waddr;
+  logic    [PTR_W-1:0] links_wdata;
+  logic    [PTR_W-1:0] links_rdata;
+  logic    [PTR_W-1:0] links_raddr;
+  logic                links_landed;
+  logic    [PTR_W-1:0] links_landed_addr;
+  logic    [PTR_W-1:0] links_landed_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_we     <= 1'b0;
+      table_landed <= 1'b0;
+      links_we     <= 1'b0;
+      links_landed <= 1'b0;
+    end else begin
+      table_we <= row_we;
+      links_we <= link_we;
+      if (row_re) table_landed <= table_we;
+      if (link_re) links_landed <= links_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_we) begin
+      table_waddr <= row_waddr;
+      table_wdata <= row_wdata;
+    end
+    if (link_we) begin
+      links_waddr <= link_waddr;
+      links_wdata <= link_wdata;
+    end
+    if (row_re) begin
+      table_raddr       <= row_raddr;
+      table_landed_addr <= table_waddr;
+      table_landed_data <= table_wdata;
+    end
+    if (link_re) begin
+      links_raddr       <= link_raddr;
+      links_landed_addr <= links_waddr;
+      links_landed_data <= links_wdata;
+    end
+  end
+
+  assign row_rdata = (table_landed && table_landed_addr == table_raddr) ? table_landed_data
+      : table_rdata;
+  assign link_rdata = (links_landed && links_landed_addr == links_raddr) ? links_landed_data
+      : links_rdata;
+
   // An issue record and an ACK record each read and write a row, so the
   // table and the links take one read and one write per cycle.
   lyr_ram_1r1w #(
@@ -227,10 +290,10 @@ module lyr_rtx
       .clk  (clk),
       .re   (row_re),
       .raddr(row_raddr),
-      .rdata(row_rdata),
-      .we   (row_we),
-      .waddr(row_waddr),
-      .wdata(row_wdata)
+      .rdata(table_rdata),
+      .we   (table_we),
+      .waddr(table_waddr),
+      .wdata(table_wdata)
   );
 
   lyr_ram_1p #(
@@ -252,10 +315,10 @@ module lyr_rtx
       .clk  (clk),
       .re   (link_re),
       .raddr(link_raddr),
-      .rdata(link_rdata),
-      .we   (link_we),
-      .waddr(link_waddr),
-      .wdata(link_wdata)
+      .rdata(links_rdata),
+      .we   (links_we),
+      .waddr(links_waddr),
+      .wdata(links_wdata)
   );
 
   // ===========================================================================
@@ -1020,17 +1083,38 @@ module lyr_rtx
 
   // Positions are taken relative to the oldest unacknowledged PSN, from the
   // registered row, so no arithmetic follows the table read.
-  assign b_rel_psn       = b_rec.walk_psn - row_b.una;
-  assign b_rel_psn_plus  = b_rec.psn_plus - row_b.una;
-  assign b_rel_live      = row_b.mode.run.live - row_b.una;
-  assign b_rel_live_less = row_b.mode.run.live + ~row_b.una;
-  assign b_rel_horizon   = row_b.mode.run.horizon - row_b.una;
+  localparam int PSN_LOW_W = PSN_W / 2;
+  localparam int PSN_HIGH_W = PSN_W - PSN_LOW_W;
 
-  // During a replay the window reaches at least to the horizon, and nothing at
-  // or past the live PSN is acknowledged. A Read response there is dropped, and
-  // an ACK or NAK is cut back to it.
-  assign b_replay_on     = row_b.state == QPS_RTS && row_b.mode.run.replay;
-  assign b_clamp         = b_replay_on && b_rel_psn_plus > b_rel_live && !b_rec.is_rsp;
+  // Subtracts and compares of the stage are split in two halves, with the
+  // upper half formed for both carries, because synthesis maps a 24-bit
+  // subtract to a ripple chain that takes most of the cycle.
+  function automatic logic [PSN_W-1:0] psn_minus(input logic [PSN_W-1:0] a,
+                                                 input logic [PSN_W-1:0] b, input logic borrow);
+    logic [PSN_LOW_W:0] low;
+    logic [PSN_HIGH_W-1:0] high_carry;
+    logic [PSN_HIGH_W-1:0] high_plain;
+    low = {1'b0, a[PSN_LOW_W-1:0]} + {1'b0, ~b[PSN_LOW_W-1:0]} + (PSN_LOW_W + 1)'(!borrow);
+    high_plain = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W];
+    high_carry = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W] + 1'b1;
+    return {low[PSN_LOW_W] ? high_carry : high_plain, low[PSN_LOW_W-1:0]};
+  endfunction
+
+  function automatic logic psn_below(input logic [PSN_W-1:0] a, input logic [PSN_W-1:0] b);
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    high_less  = a[PSN_W-1:PSN_LOW_W] < b[PSN_W-1:PSN_LOW_W];
+    high_equal = a[PSN_W-1:PSN_LOW_W] == b[PSN_W-1:PSN_LOW_W];
+    low_less   = a[PSN_LOW_W-1:0] < b[PSN_LOW_W-1:0];
+    return high_less || high_equal && low_less;
+  endfunction
+
+  assign b_rel_psn       = psn_minus(b_rec.walk_psn, row_b.una, 1'b0);
+  assign b_rel_psn_plus  = psn_minus(b_rec.psn_plus, row_b.una, 1'b0);
+  assign b_rel_live      = psn_minus(row_b.mode.run.live, row_b.una, 1'b0);
+  assign b_rel_live_less = psn_minus(row_b.mode.run.live, row_b.una, 1'b1);
+  assign b_rel_horizon   = psn_minus(row_b.mode.run.horizon, row_b.una, 1'b0);
 
   // The window compares of (a - base) < (b - base) are made from three
   // compares side by side instead of a subtraction ahead of a compare,
@@ -1039,22 +1123,30 @@ module lyr_rtx
                                          input logic [PSN_W-1:0] base);
     logic a_wrapped;
     logic b_wrapped;
-    a_wrapped = a < base;
-    b_wrapped = b < base;
-    return (a_wrapped == b_wrapped) ? a < b : b_wrapped;
+    a_wrapped = psn_below(a, base);
+    b_wrapped = psn_below(b, base);
+    return (a_wrapped == b_wrapped) ? psn_below(a, b) : b_wrapped;
   endfunction
 
   logic b_walk_below_next;
   logic b_walk_below_horizon;
   logic b_plus_below_next;
   logic b_plus_below_horizon;
+  logic b_live_below_plus;
 
   assign b_walk_below_next    = relative_less(b_rec.walk_psn, row_b.nxt, row_b.una);
   assign b_walk_below_horizon = relative_less(b_rec.walk_psn, row_b.mode.run.horizon, row_b.una);
   assign b_plus_below_next    = relative_less(b_rec.psn_plus, row_b.nxt, row_b.una);
   assign b_plus_below_horizon = relative_less(b_rec.psn_plus, row_b.mode.run.horizon, row_b.una);
+  assign b_live_below_plus    = relative_less(row_b.mode.run.live, b_rec.psn_plus, row_b.una);
   assign b_walk_in_window     = b_walk_below_next || b_replay_on && b_walk_below_horizon;
   assign b_plus_in_window     = b_plus_below_next || b_replay_on && b_plus_below_horizon;
+
+  // During a replay the window reaches at least to the horizon, and nothing at
+  // or past the live PSN is acknowledged. A Read response there is dropped, and
+  // an ACK or NAK is cut back to it.
+  assign b_replay_on          = row_b.state == QPS_RTS && row_b.mode.run.replay;
+  assign b_clamp              = b_replay_on && b_live_below_plus && !b_rec.is_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_valid <= 1'b0;
@@ -1208,7 +1300,7 @@ module lyr_rtx
       psn_plus     <= b_rec.psn_plus;
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
-      rsp_beyond   <= b_replay_on && b_rel_psn_plus > b_rel_live && b_rec.is_rsp;
+      rsp_beyond   <= b_replay_on && b_live_below_plus && b_rec.is_rsp;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
@@ -1221,7 +1313,7 @@ module lyr_rtx
       rel_psn       <= b_clamp ? b_rel_live_less : b_rel_psn;
       rel_psn_plus  <= b_clamp ? b_rel_live : b_rel_psn_plus;
       rel_horizon   <= b_rel_horizon;
-      una_minus_one <= row_b.una - 1'b1;
+      una_minus_one <= psn_minus(row_b.una, PSN_W'(1), 1'b0);
     end
   end
 
@@ -1460,7 +1552,7 @@ module lyr_rtx
 
   assign active = state != ST_IDLE || c_valid || b_valid || fin_valid || queued || cmpl_valid
       || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0 || hold_busy
-      || tmr_cmd_valid || tmr_active || block_count != '0;
+      || tmr_cmd_valid || tmr_active || block_count != '0 || table_we || links_we;
 
   logic unused_inputs;
   assign unused_inputs = ^{cause_new.syndrome, cause_new.wqe_idx, cfg_head_valid, ack_head_valid,
