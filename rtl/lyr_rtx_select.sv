@@ -353,6 +353,7 @@ module lyr_rtx_select
   logic flush_wait;
   logic lone;
   logic ack_order_ok;
+  logic iss_row;
 
   assign iss_read = iss_head.kind == ISS_READ
       || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ);
@@ -366,8 +367,10 @@ module lyr_rtx_select
 
   assign take_cfg = pick && room && cfg_wait && pipe_empty;
   assign take_other = pick && room && !cfg_wait && iss_head_valid && iss_head.kind == ISS_HOLD_ACK;
-  assign take_entry = pick && room && !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK
-      && !iss_blocked && iss_free;
+  // an issue record that takes a row and a tracking entry
+  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
+      && iss_free;
+  assign take_entry = pick && room && iss_row;
   assign take_append = take_entry && iss_head.kind == ISS_MESSAGE;
   assign take_extend = take_entry && iss_read;
   assign take_live = take_entry && iss_head.kind == ISS_REPLAY && !iss_read;
@@ -410,11 +413,6 @@ module lyr_rtx_select
   // The QP comes from the waiting sources rather than the picks, so that
   // only the issue record's port check is late on the QP table read address.
   // It can differ from the picked record's QP only in a cycle without a row.
-  logic iss_row;
-
-  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
-      && iss_free;
-
   always_comb begin
     pick_qpn = ack_next.qpn;
     if (cfg_wait) pick_qpn = cfg_head.qpn;

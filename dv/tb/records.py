@@ -173,32 +173,6 @@ def offer_gaps(pending):
     return gaps
 
 
-class RequestLoss:
-    """Loses request packets that the peer would take in sequence, only while the QP has a later
-    packet to send, so that every loss is answered by a sequence error NAK."""
-
-    def __init__(self, env, rate, rng):
-        self.env = env
-        self.rate = rate
-        self.rng = rng
-        self.lost = 0
-        self.deliver = env.peer.receive
-        env.peer.receive = self.receive
-
-    def receive(self, qpn, packet):
-        peer_qp = self.env.peer.qps.get(qpn)
-        if (
-            peer_qp is not None
-            and packet.psn == peer_qp.epsn
-            and not peer_qp.nak_sent
-            and self.env.model.pending(qpn)
-            and self.rng.random() < self.rate
-        ):
-            self.lost += 1
-            return
-        self.deliver(qpn, packet)
-
-
 # -----------------------------------------------------------------------------
 # Wire and counter checks
 # -----------------------------------------------------------------------------

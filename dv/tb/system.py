@@ -267,3 +267,39 @@ ERROR_STATUS = {
     L.SYN_NAK_INVALID: L.CST_REMOTE_INVALID,
     L.SYN_NAK_OP: L.CST_REMOTE_OP,
 }
+
+
+# -----------------------------------------------------------------------------
+# Request loss
+# -----------------------------------------------------------------------------
+
+
+class LossyLink:
+    """Loses request packets on the way to the peer.
+
+    Only a packet that the peer would take in sequence is lost. No ACK timeout is built, so a
+    loss must always be answered by a NAK: the QP must have a later packet to send, and the
+    packet must not be the restart of an earlier NAK, because the peer stays silent on
+    out-of-sequence packets until the restart arrives.
+    """
+
+    def __init__(self, env, rate, rng):
+        self.env = env
+        self.rate = rate
+        self.rng = rng
+        self.lost = 0
+        self.deliver = env.peer.receive
+        env.peer.receive = self.receive
+
+    def receive(self, qpn, packet):
+        peer_qp = self.env.peer.qps.get(qpn)
+        if (
+            peer_qp is not None
+            and packet.psn == peer_qp.epsn
+            and not peer_qp.nak_sent
+            and self.env.model.pending(qpn)
+            and self.rng.random() < self.rate
+        ):
+            self.lost += 1
+            return
+        self.deliver(qpn, packet)

@@ -25,7 +25,6 @@ from tb.model import (
 )
 from tb.records import (
     Bursts,
-    RequestLoss,
     alternate,
     check_counters,
     check_restarts,
@@ -39,7 +38,7 @@ from tb.records import (
     requests_between,
     wait_sent,
 )
-from tb.system import wait_requests
+from tb.system import LossyLink, wait_requests
 
 PRESCALE = 16
 
@@ -643,7 +642,7 @@ async def test_random_record_stream(dut, seed):
     )
     env = await burst_env(dut, seed, mac=rng.choice(["ready", "random"]), timing=timing,
                           peer_delay=rng.randrange(10, 120), coalesce=rng.choice([1, 2, 4]))
-    loss = RequestLoss(env, 0.04, random.Random(seed))
+    loss = LossyLink(env, 0.04, random.Random(seed))
     qp_count = 64 if full_size() else 32
     qpns = env.rng.sample(range(L.NUM_QP), qp_count)
     for qpn in qpns:

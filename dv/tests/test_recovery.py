@@ -12,7 +12,7 @@ from tb.env import Env
 from tb.host import ReadTiming
 from tb.layouts import Record
 from tb.model import OP_READ_REQUEST, packet_count, psn_add, psn_diff
-from tb.system import requests_of, wire_restarts
+from tb.system import LossyLink, requests_of, wire_restarts
 
 REG_CNT_RETX    = 0x0118
 REG_CNT_NAK_SEQ = 0x0124
@@ -478,37 +478,6 @@ async def test_nak_beside_releases(dut):
 # -----------------------------------------------------------------------------
 
 SEEDS = [31, 32, 33]
-
-
-class LossyLink:
-    """Loses request packets on the way to the peer.
-
-    Only a packet that the peer would take in sequence is lost. No ACK timeout is built, so a
-    loss must always be answered by a NAK: the QP must have a later packet to send, and the
-    packet must not be the restart of an earlier NAK, because the peer stays silent on
-    out-of-sequence packets until the restart arrives.
-    """
-
-    def __init__(self, env, rate, rng):
-        self.env = env
-        self.rate = rate
-        self.rng = rng
-        self.lost = 0
-        self.deliver = env.peer.receive
-        env.peer.receive = self.receive
-
-    def receive(self, qpn, packet):
-        peer_qp = self.env.peer.qps.get(qpn)
-        if (
-            peer_qp is not None
-            and packet.psn == peer_qp.epsn
-            and not peer_qp.nak_sent
-            and self.env.model.pending(qpn)
-            and self.rng.random() < self.rate
-        ):
-            self.lost += 1
-            return
-        self.deliver(qpn, packet)
 
 
 def random_wqe(env, mtu):
