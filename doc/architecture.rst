@@ -192,11 +192,14 @@ Every Read request has a tracking entry of its own, so the unit counts each QP's
 and keeps the scheduler's Read gate for ``max_rd``. A request that does not end its WQE completes nothing when
 it retires.
 
-The unit is split by task. ``lyr_rtx_select`` holds the input queues, chooses the next record and runs the
-hold of the QP under recovery. ``lyr_rtx`` is the record pipeline, with the QP table, the tracking pool and
-the retirement walk (``lyr_rtx_walk``). ``lyr_rtx_rows`` computes the row updates, ``lyr_rtx_recover`` the
-rewind, error and reset moves of a held QP, and ``lyr_rtx_notify`` the timer commands, the scheduler's block
-and gate messages and the statistics. ``lyr_rtx_errors`` keeps one pending payload read error per QP, as a
+The unit is split along its record pipeline. ``lyr_rtx_pick`` chooses the next record through
+``lyr_rtx_select``, which holds the input queues and runs the hold of the QP under recovery.
+``lyr_rtx_lookup`` is the row stage, ``lyr_rtx_bound`` the bound stage, and ``lyr_rtx_decide`` the walk stage
+with the retirement walk (``lyr_rtx_walk``) and the rewind, error and reset moves of a held QP
+(``lyr_rtx_recover``). ``lyr_rtx_finish`` is the finish stage, with the row updates (``lyr_rtx_rows``), the
+completions and credits, and the timer commands, the scheduler's block and gate messages and the statistics
+(``lyr_rtx_notify``). ``lyr_rtx_mem`` holds the QP table, the tracking pool, the link RAM, their port sharing
+and the free list. ``lyr_rtx_errors`` keeps one pending payload read error per QP, as a
 bit in flops and the failed WQE's index in a RAM, and offers the pending QPs in round-robin order through the
 scheduler's picker. It takes every report at once, because the hold of a reported QP can wait for the
 segmenter, whose DMA commands can wait for reorder regions that only the payload streamer frees.

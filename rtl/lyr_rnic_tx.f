@@ -49,6 +49,12 @@ rtl/lyr_rtx_notify.sv
 rtl/lyr_rtx_errors.sv
 rtl/lyr_rtx_select.sv
 rtl/lyr_rtx_recover.sv
+rtl/lyr_rtx_pick.sv
+rtl/lyr_rtx_lookup.sv
+rtl/lyr_rtx_bound.sv
+rtl/lyr_rtx_decide.sv
+rtl/lyr_rtx_finish.sv
+rtl/lyr_rtx_mem.sv
 rtl/lyr_rtx.sv
 rtl/lyr_cmpl_writer.sv
 rtl/lyr_rec_demux.sv

@@ -849,7 +849,7 @@ module lyr_rnic_tx
   int unsigned ack_wait_cycles;
 
   // the search takes two cycles per entry ahead of the failed WQE
-  assign rtx_search = u_rtx.u_recover.step_search;
+  assign rtx_search = u_rtx.u_decide.u_recover.step_search;
 
   assign ack_wait = ack_valid && !ack_ready;
   assign ack_excused = pipe_stall || cq_stall || (qpc_req_valid[2] && !qpc_req_ready[2])

@@ -1,8 +1,10 @@
 // =============================================================================
-// lyr_rtx_pkg.sv : retransmit engine states, jobs and recovery kinds
+// lyr_rtx_pkg.sv : retransmit engine states, jobs, entries and records
 // =============================================================================
 
 package lyr_rtx_pkg;
+
+  import lyr_pkg::*;
 
   // walk stage; configuration, issue and flush records end in the row stage
   typedef enum logic [3:0] {
@@ -40,5 +42,73 @@ package lyr_rtx_pkg;
     REC_TO_RESET,
     REC_IMPLIED
   } rec_kind_e;
+
+  // ===========================================================================
+  // Tracking entries and record fields
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [WIDX_W-1:0] wqe_idx;
+    logic [2:0]        slots;
+    logic [1:0]        op;
+    logic [PSN_W-1:0]  first_psn;
+  } entry_head_t;
+
+  typedef struct packed {
+    entry_head_t      head;
+    logic [PSN_W-1:0] last_psn;
+    logic             done;
+  } entry_t;
+
+  // error cause, completed by the flush record of its WQE
+  typedef struct packed {
+    logic              valid;
+    logic [2:0]        status;
+    logic [7:0]        syndrome;
+    logic [WIDX_W-1:0] wqe_idx;
+  } cause_t;
+
+  // replay state, kept while the QP is in RTS
+  typedef struct packed {
+    logic             replay;   // records may name PSNs not sent again yet
+    logic             ignore;   // out-of-order records wait for the expected response
+    logic [PSN_W-1:0] horizon;
+    logic [PSN_W-1:0] live;     // one past the newest PSN sent
+  } replay_t;
+
+  typedef struct packed {
+    logic [$bits(replay_t)-$bits(cause_t)-1:0] pad;
+    cause_t                                    cause;
+  } error_t;
+
+  // A QP in error keeps its cause where a QP in RTS keeps its replay.
+  typedef union packed {
+    replay_t run;
+    error_t  fail;
+  } mode_t;
+
+  // retry state
+  typedef struct packed {
+    logic [2:0]       retry_left;
+    logic [2:0]       rnr_left;
+    logic             rnr_wait;    // blocked until the RNR delay expires
+    logic             nak_valid;   // no PSN acknowledged since the last NAK rewind
+    logic [PSN_W-1:0] nak_psn;
+  } retry_t;
+
+  // record fields, carried from stage to stage
+  typedef struct packed {
+    job_e              job;
+    logic [QPN_W-1:0]  qpn;
+    logic              known;
+    logic              check_nak;
+    logic              is_rsp;
+    rec_kind_e         kind;
+    logic [PSN_W-1:0]  psn;
+    logic [7:0]        syndrome;
+    logic [WIDX_W-1:0] idx;
+    logic [PSN_W-1:0]  psn_plus;   // newest PSN of the record plus one
+    logic [PSN_W-1:0]  walk_psn;   // newest PSN the record acknowledges
+  } record_t;
 
 endpackage

@@ -24,6 +24,12 @@ SOURCES = [
     "rtl/lyr_rtx_errors.sv",
     "rtl/lyr_rtx_select.sv",
     "rtl/lyr_rtx_recover.sv",
+    "rtl/lyr_rtx_pick.sv",
+    "rtl/lyr_rtx_lookup.sv",
+    "rtl/lyr_rtx_bound.sv",
+    "rtl/lyr_rtx_decide.sv",
+    "rtl/lyr_rtx_finish.sv",
+    "rtl/lyr_rtx_mem.sv",
     "dv/unit/rtx/lyr_rtx_timer_tb.sv",
     "rtl/lyr_rtx.sv",
 ]
@@ -95,6 +101,20 @@ CST_FLUSHED = 7
 PICKS = ("take_cfg", "take_append", "take_extend", "take_live", "take_other", "take_rec",
          "take_ack", "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire",
          "rec_nak", "ack_implied", "enter_ack")
+
+# block of the design that holds each probed signal
+PROBE_BLOCKS = {name: "u_pick" for name in PICKS}
+PROBE_BLOCKS.update(enter_ack="u_decide", fresh="u_mem", free_len="u_mem",
+                    b_forward="u_decide.u_bound", c_forward="u_decide.u_bound")
+
+
+def probe(dut, name):
+    """Signal of the design under test, wherever the split placed it."""
+    block = dut
+    for part in PROBE_BLOCKS.get(name, "").split("."):
+        if part:
+            block = getattr(block, part)
+    return getattr(block, name)
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -587,7 +607,7 @@ class FireChannel(Channel):
     """Timer fires, driven through the testbench timer's control signals."""
 
     def __init__(self, dut):
-        timer = dut.u_notify.u_timer
+        timer = dut.u_finish.u_notify.u_timer
         super().__init__(timer, "tb_fire_valid", None, "fire_ready", TMR_FIRE)
         self.timer = timer
 
@@ -657,10 +677,10 @@ class Bench:
         dut.qpc_rsp.value = 0
         dut.flush_ready.value = 0
         dut.flush_rec.value = 0
-        dut.u_notify.u_timer.tb_cmd_ready.value = 1
-        dut.u_notify.u_timer.tb_fire_qpn.value = 0
-        dut.u_notify.u_timer.tb_fire_kind.value = 0
-        dut.u_notify.u_timer.tb_active.value = 0
+        dut.u_finish.u_notify.u_timer.tb_cmd_ready.value = 1
+        dut.u_finish.u_notify.u_timer.tb_fire_qpn.value = 0
+        dut.u_finish.u_notify.u_timer.tb_fire_kind.value = 0
+        dut.u_finish.u_notify.u_timer.tb_active.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -676,7 +696,8 @@ class Bench:
             for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
                          "flush_rec_ready", "cmpl_valid", "credit_ret_valid", "block_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
-            assert int(dut.u_notify.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
+            timer = dut.u_finish.u_notify.u_timer
+            assert int(timer.fire_ready.value) == 0, "fire_ready high during reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.pending = None
@@ -730,7 +751,7 @@ class Bench:
             "fire": self.fires.sample(),
             "flush_rec": self.flush_recs.sample(),
         }
-        picks = {name: int(getattr(dut, name).value) for name in PICKS}
+        picks = {name: int(probe(dut, name).value) for name in PICKS}
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
@@ -745,7 +766,7 @@ class Bench:
         if int(dut.block_valid.value):
             recovery["block"] = (int(dut.block_qpn.value), int(dut.block_set.value),
                                  int(dut.block_read.value))
-        timer = dut.u_notify.u_timer
+        timer = dut.u_finish.u_notify.u_timer
         if int(timer.cmd_valid.value) and int(timer.cmd_ready.value):
             recovery["timer"] = unpack(TMR_CMD, int(timer.cmd.value))
         stat = unpack(STAT_EV, int(dut.stat_ev.value))
@@ -903,7 +924,7 @@ class Bench:
                      "psn": record["psn"], "syndrome": record["syndrome"]}
         elif picks["rec_err"]:
             # the order of error moves across QPs is free, so follow the design's choice
-            held = int(self.dut.u_select.hold_qpn.value)
+            held = int(self.dut.u_pick.u_select.hold_qpn.value)
             record = next(r for r in self.accepted["rd_err"] if r["qpn"] == held)
             self.accepted["rd_err"].remove(record)
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
@@ -1001,7 +1022,7 @@ class Bench:
             self.drive()
             await ReadOnly()
             self.pending = self.sample()
-            self.walk_waits += int(self.dut.u_walk.pend_valid.value)
+            self.walk_waits += int(self.dut.u_decide.u_walk.pend_valid.value)
             if stop and stop():
                 return True
         return False
@@ -1047,10 +1068,10 @@ class Bench:
     def counters(self):
         dut = self.dut
         return {
-            "drop": int(dut.u_notify.cnt_drop.value),
-            "nak": int(dut.u_notify.cnt_nak.value),
-            "implied": int(dut.u_notify.cnt_implied.value),
-            "rd_err": int(dut.u_notify.cnt_rd_err.value),
+            "drop": int(dut.u_finish.u_notify.cnt_drop.value),
+            "nak": int(dut.u_finish.u_notify.cnt_nak.value),
+            "implied": int(dut.u_finish.u_notify.cnt_implied.value),
+            "rd_err": int(dut.u_finish.u_notify.cnt_rd_err.value),
         }
 
     def fire(self, qpn, kind=TMR_ACK):
@@ -1642,7 +1663,7 @@ async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
     done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
     dut = bench.dut
     assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
-                  f"hold {int(dut.u_select.hold_state.value)}, holds {bench.holds}, "
+                  f"hold {int(dut.u_pick.u_select.hold_state.value)}, holds {bench.holds}, "
                   f"expected {bench.expected}")
     return bench.rewinds[-1][1]
 
@@ -1748,7 +1769,7 @@ async def test_nak_rewind(dut):
     await bench.drain(2000)
     assert bench.got.get(12, 0) == 4 and bench.got.get(13, 0) == 1
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the truncation"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "entries lost by the truncation"
     assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] + bench.stats["drop_state"] == 2
     assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
@@ -1925,7 +1946,7 @@ async def test_modify_reset(dut):
     assert bench.outcomes[-1].kind == "reset"
     assert bench.credits == 7 and bench.got.get(26, 0) == 0
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the reset"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "entries lost by the reset"
 
     # written again, the QP starts a new PSN space
     await restart_with_send(bench, qp, 5000, 20)
@@ -2119,7 +2140,7 @@ async def test_read_limit(dut):
     bench.ack.queue.append({"qpn": 40, "psn": 105})
     await bench.drain(400)
     check_all_completed(bench, [qp])
-    assert int(dut.free_len.value) == int(dut.fresh.value)
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value)
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -2167,7 +2188,7 @@ async def test_split_read_rewind(dut):
     await bench.drain(400)
     check_all_completed(bench, [qp])
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value)
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value)
 
 
 # -----------------------------------------------------------------------------
@@ -2219,7 +2240,7 @@ async def test_random_errors(dut):
     errors = [e for e in bench.model.errors]
     assert bench.err_events == errors
     dut._log.info("outcomes %s, errors %s", [o.kind for o in bench.outcomes], errors)
-    assert int(dut.free_len.value) == int(dut.fresh.value), "tracking entries lost"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "tracking entries lost"
 
 
 # -----------------------------------------------------------------------------
@@ -2510,7 +2531,7 @@ async def test_back_to_back_same_qp(dut):
 
     start = len(bench.ack_entries)
     forwards = []
-    bench.on_cycle = lambda: forwards.append(bench.cycle) if int(dut.b_forward.value) else None
+    bench.on_cycle = lambda: forwards.append(bench.cycle) if int(probe(dut, "b_forward").value) else None
     for index in range(10):
         bench.ack.queue.append({"qpn": 5, "psn": psn_add(firsts[5], index)})
     await bench.drain(2000)
@@ -2535,7 +2556,7 @@ async def test_back_to_back_alternating(dut):
     start = len(bench.ack_entries)
     forwards = []
     bench.on_cycle = lambda: forwards.append(bench.cycle) if (
-        int(dut.c_forward.value) and int(dut.c_bound.value)) else None
+        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)) else None
     for index in range(8):
         for qpn in (7, 8):
             bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
@@ -2687,7 +2708,7 @@ async def test_nak_behind_finish_wait(dut):
     finish_waits = 0
     for _ in range(400):
         await bench.run(1)
-        if int(dut.enter_ack.value) and not reader.wqes:
+        if int(probe(dut, "enter_ack").value) and not reader.wqes:
             reader.message(WQE_READ, 1)
         if int(dut.fin_valid.value) and not int(dut.finish_go.value) and int(dut.b_valid.value):
             finish_waits += 1
