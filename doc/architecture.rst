@@ -215,29 +215,33 @@ context access, which completes it with the recorded cause or as flushed.
 4.2 Record pipeline
 -------------------
 
-Records flow through five stages: pick (P), row (C), bound (B), walk (W) and finish (F). Each stage holds at
-most one record. Issue records end in C. ACK, READ_RSP and NAK records go on through B and W, and those whose
-walk ran end in F. The stages are listed in the following table.
+Records flow through six stages: pick (P), read (A), row (C), bound (B), walk (W) and finish (F). B holds up
+to two records and every other stage at most one. Issue records end in C. ACK, READ_RSP and NAK records go on
+through B and W, and those whose walk ran end in F. The stages are listed in the following table.
 
 +-------+-------------------------------------------+-------------------------------+------------------------------+
-| Stage | Work                                      | Reads                         | Writes                       |
+| Stage | Work                                      | Reads (commanded)             | Writes (commanded)           |
 +=======+===========================================+===============================+==============================+
 | P     | choose a record, pop an issue record      | QP row, link of the free head | pool entry (append)          |
 |       |                                           | (append, extend)              |                              |
++-------+-------------------------------------------+-------------------------------+------------------------------+
+| A     | wait for the row                          | none                          | none                         |
 +-------+-------------------------------------------+-------------------------------+------------------------------+
 | C     | issue and configuration records apply the | none                          | QP row, link of the old tail |
 |       | row update and leave, flush records       |                               | (list not empty), pool entry |
 |       | complete and leave, other records         |                               | (extend), timer command,     |
 |       | register the row                          |                               | Read gate                    |
 +-------+-------------------------------------------+-------------------------------+------------------------------+
-| B     | relative PSNs and window checks from the  | none                          | none                         |
-|       | registered row, then wait for W           |                               |                              |
+| B     | relative PSNs and window checks from the  | pool entry and link of the    | none                         |
+|       | registered row, then wait for W           | list head, as the record      |                              |
+|       |                                           | enters W                      |                              |
 +-------+-------------------------------------------+-------------------------------+------------------------------+
 | W     | DECIDE, then the retirement walk          | pool entry and link, one      | completions, QP row (RNR     |
-|       | (``lyr_rtx_walk``) at one entry per cycle | entry per cycle               | expiry)                      |
+|       | (``lyr_rtx_walk``) at one entry every two | entry every two cycles        | expiry)                      |
+|       | cycles                                    |                               |                              |
 +-------+-------------------------------------------+-------------------------------+------------------------------+
-| F     | write back the row and splice the retired | none                          | QP row, link of the chain's  |
-|       | chain onto the free list                  |                               | last entry, credits, timer   |
+| F     | write back the row and append the retired | none                          | QP row, link of the free     |
+|       | chain to the free list                    |                               | list's tail, credits, timer  |
 |       |                                           |                               | command, Read gate           |
 +-------+-------------------------------------------+-------------------------------+------------------------------+
 
@@ -245,19 +249,22 @@ The QP table and the link RAM have one read and one write port, and the pool has
 only in P and written only in C and F. ACK records register the row in C and compute their relative PSNs in
 B, so no arithmetic follows the table read in the cycle of the read.
 
-The write commands of the QP table and the link RAM are registered once before the macros, so their write
-pins are driven by flops and wire alone. A read of a word whose write is still in that register returns the
-registered data, so both memories behave as if written in the cycle of the command. The unit stays active
-until a registered write has reached its macro.
+Every command to the QP table, the link RAM and the pool is registered in the RAM wrapper before it reaches
+the macros, in one copy per macro row, so that no decision of the pipeline drives the address, enable or data
+pins of tens of macros spread over the floorplan. Read data therefore arrives two cycles after the command,
+and a record picked in P finds its row in C. A read returns the word of a write commanded in the same cycle
+or earlier, so only a write commanded while the record waits in A can miss it. The unit stays active until
+its last command has reached the macros.
 
-A record for one entry spends three cycles in W: DECIDE issues the read of the list head, the next cycle
-registers the entry, and the third decides to retire it and stops the walk. The record passes to F in the
-cycle after the stop, and the next record enters DECIDE in that same cycle, so ACK records of different QPs
-that each retire one message leave W one every three cycles. An ACK or NAK that is dropped or has nothing to
-acknowledge leaves at DECIDE without a walk or F. A walk reads the next entry in the cycle after it registers
-one, so a walk over n entries takes n + 2 cycles in W. When an extension writes the pool at C in the DECIDE
-cycle, the walk defers its first read by one cycle, and the walk takes n + 3 cycles. Only the first read can
-be deferred, because no issue record is picked while the walk has an entry to read.
+The head entry of a record that can walk is read as the record passes from B to W, unless an issue record
+uses the pool or link port in that cycle. A record for one entry then spends three cycles in W: DECIDE takes
+the read over, the next cycle registers the entry, and the third decides to retire it and stops the walk.
+The record passes to F in the cycle after the stop, and the next record enters DECIDE in that same cycle, so
+ACK records of different QPs that each retire one message leave W one every three cycles. An ACK or NAK that
+is dropped or has nothing to acknowledge leaves at DECIDE without a walk or F. A walk reads the next entry
+in the cycle in which it registers one, so a walk over n entries takes 2n + 1 cycles in W. When the head
+entry was not read on entry, DECIDE reads it and the walk takes 2n + 2 cycles, or 2n + 3 when an
+extension's pool write at C defers that read by one more cycle.
 
 4.2.1 Pick rules
 ^^^^^^^^^^^^^^^^
@@ -272,14 +279,15 @@ P picks at most one record per cycle, in this order of priority:
    records that must be picked first. A recovery job takes B, W and F like an ACK record and then takes the
    recovery steps in W (HEAD, SEARCH, CTX, TRUNC, APPLY, RELEASE).
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
-3. An issue record is picked when its QP is in no stage, C holds no record that takes a tracking entry
-   (append or extend), and the back end leaves the ports free in this cycle and the next. The ports are free
-   when W is not in DECIDE with a walk to start, the walk has no further entry to read (no link pointer to
-   follow and none waiting), the walk's decision register is empty (so F cannot start in the next cycle),
-   and F is empty. An issue record that needs a tracking entry also waits while none is free.
+3. An issue record is picked when its QP is in no stage, A holds no record that takes a tracking entry
+   (append or extend), C holds no extend, and the back end leaves the ports free. The ports are free when
+   W is not in DECIDE with a walk to start whose head entry was not read on entry, the walk has no further
+   entry to read (no link pointer to follow and none waiting), and the walk holds neither a registered
+   entry nor a decision, so that F cannot start in the record's C cycle. An issue record that needs a
+   tracking entry also waits while none is free.
 4. An ACK record (the first one in the ACK queue not yet picked) is picked when no issue record of its QP is
-   queued, no record of its QP is in C or B, B is empty, C holds no record bound for B, no completion waits
-   on a full CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
+   queued, no record of its QP is in A, C or B, at most one record bound for B is in A, C and B together, no
+   completion waits on a full CQ and the ACK queue head is not waiting for a hold. While the head issue record waits for a free tracking
    entry, ACK records pass it whatever their QP, because only their retirements can free entries. A NAK with
    a code the block does not define is dropped at P, and only when no earlier ACK record is in a stage.
 
@@ -288,12 +296,12 @@ Every pick also needs an empty scheduler message queue and room in the timer com
 4.2.2 Hazards
 ^^^^^^^^^^^^^
 
-An issue record is never picked while another record of its QP is in C, B, W or F. An ACK record is not
-picked while a record of its QP is in C or B, but it may follow one in W or F, because F forwards the row that
-it writes. When F writes the row of the QP whose record waits in B, the written row replaces the copy in B,
-and B computes its window again from it. When F writes the row in the cycle in which the younger record reads
-it, the read returns the old row, so C takes the written row instead, which F keeps for one cycle. F does not
-finish while a record of its QP is in C, and a record in B does not enter W while a record of its QP is in W
+An issue record is never picked while another record of its QP is in A, C, B, W or F. An ACK record is not
+picked while a record of its QP is in A, C or B, but it may follow one in W or F, because F forwards the row
+that it writes. When F writes the row of a QP whose record waits in B, the written row replaces the copy in B,
+and B computes its window again from it. When F writes the row while the younger record waits in A, the read
+misses the write, so C takes the written row instead, which F keeps for one cycle. F does not finish while a
+record of its QP is in C, and a record in B does not enter W while a record of its QP is in W
 or F. Records of one QP are therefore applied in pick order, and a second ACK record of a QP enters DECIDE
 five cycles after the first, against three for records of different QPs. The other hazards and the rules
 that cover them are listed in the following table.
@@ -301,27 +309,34 @@ that cover them are listed in the following table.
 +-----------------------------------------------+---------------------------------------------------------------+
 | Hazard                                        | Rule                                                          |
 +===============================================+===============================================================+
-| two row writes in one cycle (C and F)         | an issue record is not picked while F is full or the walk's   |
-|                                               | decision register is full                                     |
+| two row or link writes in one cycle (C and F) | an issue record is not picked while the walk holds a          |
+|                                               | registered entry or decision, and F waits while C holds an    |
+|                                               | issue record                                                  |
 +-----------------------------------------------+---------------------------------------------------------------+
 | append's pool write or free-list read at P    | an issue record is not picked in a cycle in which the walk    |
-| against a walk read                           | can read                                                      |
+| against a walk read                           | can read, and the head entry of a record entering W is not    |
+|                                               | read in the cycle of an append or extend                      |
 +-----------------------------------------------+---------------------------------------------------------------+
-| extend's pool write at C against a walk read  | the walk defers its read by one cycle                         |
+| extend's pool write at C against a walk read  | the walk defers its read by one cycle, and no issue record is |
+| or an append                                  | picked while C holds an extend                                |
 +-----------------------------------------------+---------------------------------------------------------------+
-| free-list pop at P, free head updated at C    | no append or extend is picked while C holds one, and F never  |
-|                                               | finishes in the P or C cycle of an issue record (rule 3)      |
+| free-list pop at P, free head updated at C    | the link read of a pop returns in C, where it becomes the     |
+|                                               | free head and the entry of a pick in that cycle, and no       |
+|                                               | append or extend is picked while A holds one. F and TRUNC     |
+|                                               | append their chains at the tail, so they never meet the head, |
+|                                               | and a pop of the last entry leaves the head to the next       |
+|                                               | append                                                        |
 +-----------------------------------------------+---------------------------------------------------------------+
 | walk result registers reused by the next walk | a walk starts only in a cycle in which F is empty or finishes |
 +-----------------------------------------------+---------------------------------------------------------------+
 | row of a QP written by F after the next       | the written row replaces the copy in B, or the read data in C |
-| record of the QP read it                      | when the read was in F's cycle, and F waits while that record |
-|                                               | is in C                                                       |
+| record of the QP read it                      | when the write was commanded while the record was in A, and F |
+|                                               | waits while that record is in C                               |
 +-----------------------------------------------+---------------------------------------------------------------+
 | record passing the older one of its QP        | a record in B waits while a record of its QP is in W or F     |
 +-----------------------------------------------+---------------------------------------------------------------+
-| C cannot hold its record (the row is read     | a record bound for B is picked only when B is empty and C     |
-| data)                                         | holds no record bound for B                                   |
+| A and C cannot hold their record (the row is  | a record bound for B is picked only while at most one other   |
+| read data)                                    | is in A, C and B, so a slot of B is free when it arrives      |
 +-----------------------------------------------+---------------------------------------------------------------+
 | Read gate message or timer command of F       | F waits for an empty gate message queue and timer command     |
 |                                               | room                                                          |
@@ -340,12 +355,12 @@ reads the queue through a second pointer that runs ahead of the head.
 
 A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
 missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both
-cases the records picked after it are cancelled from C and B and the pick pointer returns to the head, so
+cases the records picked after it are cancelled from A, C and B and the pick pointer returns to the head, so
 they are picked again after the recovery. The head is the NAK or the implied record itself, because a NAK in
-B waits until F will be empty in its DECIDE cycle, so nothing older is left in a stage when it passes. The cancel also covers the ACK record picked in the cycle of the
-cancel, which never enters C. The pick rules keep B and C free of ACK records while a NAK is in DECIDE, but P
-can pick the next record because the NAK's wait is not registered yet, and that record would otherwise walk,
-complete and pop the waiting NAK from the head of the queue. C and B change no state, so cancelling them has no other effect.
+B waits until F will be empty in its DECIDE cycle, so nothing older is left in a stage when it passes. The
+cancel also covers the ACK record picked in the cycle of the cancel, which never enters A, because the NAK's
+wait is not registered yet in that cycle. Any of these records would otherwise walk, complete and pop the
+waiting NAK from the head of the queue. A, C and B change no state, so cancelling them has no other effect.
 A record in W is never cancelled, because W takes the next record at a stop only when the walk saw no
 missing Read response, and never after a passing NAK.
 

@@ -979,8 +979,9 @@ CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
-messages (n at least one) occupies the retirement walk for n + 2 cycles, or n + 3 when a Read extension's pool
-write defers its first read, and a record of another QP follows it at once, so records of different QPs that
+messages (n at least one) occupies the retirement walk for 2n + 1 cycles. It takes 2n + 2 cycles when an
+issue record used the tracking ports as the record entered the walk, and 2n + 3 when a Read extension's pool
+write also defers its first read. A record of another QP follows it at once, so records of different QPs that
 each retire one message are taken one every 3 cycles. A record of the same QP as the one before it takes that
 one's row as it is written, and starts 5 cycles after it. A record that acknowledges nothing new, or is
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
@@ -991,10 +992,10 @@ its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recover
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 950 cycles. The count leaves out cycles in
+An ACK or READ_RSP record waits at the record port for at most 970 cycles. The count leaves out cycles in
 which the segmenter's outputs or the completion path are stalled, a completion is offered by the retransmit
 unit, the unit waits on the QP context store or the prefetch unit, a flush record is offered, or the unit
-searches a QP's list for the WQE of a payload read error (two cycles for each entry ahead of that WQE). A
+searches a QP's list for the WQE of a payload read error (three cycles for each entry ahead of that WQE). A
 release of a hold of the retransmit unit starts the count again, because the recovery of another QP can come
 first. The top level asserts the bound, and the longest count seen in the top-level tests is 29 cycles.
 
@@ -1008,7 +1009,7 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 +==========================================================================+========+
 | issue records of the NAK's QP queued ahead of it (8, two cycles each)    | 16     |
 +--------------------------------------------------------------------------+--------+
-| NAK in P, C and B                                                        | 3      |
+| NAK in P, A, C and B                                                     | 4      |
 +--------------------------------------------------------------------------+--------+
 | DECIDE, window check registered, hold request                            | 3      |
 +--------------------------------------------------------------------------+--------+
@@ -1017,13 +1018,13 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 | issue records ahead of the HOLD_ACK in the issue queue (7, two cycles    | 15     |
 | each) and the held bit                                                   |        |
 +--------------------------------------------------------------------------+--------+
-| recovery job in P, C, B and DECIDE                                       | 4      |
+| recovery job in P, A, C, B and DECIDE                                    | 5      |
 +--------------------------------------------------------------------------+--------+
-| walk over 16 entries that complete nothing (n + 3)                       | 19     |
+| walk over 16 entries that complete nothing (2n + 3)                      | 35     |
 +--------------------------------------------------------------------------+--------+
-| FINISH, HEAD, CTX, TRUNC, APPLY and RELEASE                              | 8      |
+| FINISH, HEAD, head entry read, CTX, TRUNC, APPLY and RELEASE             | 10     |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 950    |
+| total                                                                    | 970    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509

@@ -7,6 +7,8 @@ module lyr_ram_1p #(
     parameter int    WIDTH  = 64,
     // auto, flops, fakeram7_256x256, fakeram_256x128 or fakeram7_2048x39
     parameter string MACRO  = "auto",
+    // commands registered ahead of the macro pins, one copy per macro row
+    parameter bit    STAGED = 1'b0,
     localparam int   ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -120,6 +122,29 @@ module lyr_ram_1p #(
   // Read data appears on rdata exactly one cycle after a cycle with ce high
   // and we low, in every mapping. After a cycle without a read its value is
   // not defined, so a caller that needs it later must register it.
+  // Staged, every command waits a cycle in a register, so read data appears
+  // two cycles after the command.
+
+  logic              cmd_ce;
+  logic              cmd_we;
+  logic [ADDR_W-1:0] cmd_addr;
+  logic [ WIDTH-1:0] cmd_wdata;
+
+  if (STAGED) begin : g_staged
+    always_ff @(posedge clk) begin
+      cmd_ce <= ce;
+      if (ce) begin
+        cmd_we    <= we;
+        cmd_addr  <= addr;
+        cmd_wdata <= wdata;
+      end
+    end
+  end else begin : g_direct
+    assign cmd_ce    = ce;
+    assign cmd_we    = we;
+    assign cmd_addr  = addr;
+    assign cmd_wdata = wdata;
+  end
 
   if (FAMILY == FAMILY_NONE) begin : g_bad_macro
     $error("lyr_ram_1p: unknown MACRO %s", MACRO);
@@ -131,8 +156,8 @@ module lyr_ram_1p #(
 
     // an address past a depth that is not a power of two reads as zero
     always_ff @(posedge clk) begin
-      if (ce && !we) rdata <= (32'(addr) < DEPTH) ? mem[addr] : '0;
-      if (ce && we && 32'(addr) < DEPTH) mem[addr] <= wdata;
+      if (cmd_ce && !cmd_we) rdata <= (32'(cmd_addr) < DEPTH) ? mem[cmd_addr] : '0;
+      if (cmd_ce && cmd_we && 32'(cmd_addr) < DEPTH) mem[cmd_addr] <= cmd_wdata;
     end
 
   end
@@ -171,42 +196,60 @@ module lyr_ram_1p #(
 
     // read row, held for the output mux
     always_ff @(posedge clk) begin
-      if (ce && !we) read_row <= row;
+      if (cmd_ce && !cmd_we) read_row <= ROW_W'(WIDE_ADDR_W'(cmd_addr) >> TILE_ADDR_W);
     end
 
-    // macro tiles
+    // Macro tiles. Staged, each row loads its own copy of a command, to keep
+    // the load on each flop small across a spread-out array.
     for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
       if (r < ROWS) begin : g_used
-        logic row_ce;
+        logic                   row_ce;
+        logic                   row_we;
+        logic [TILE_ADDR_W-1:0] row_addr;
+        logic [     LINE_W-1:0] row_wdata;
 
-        assign row_ce = ce & (row == ROW_W'(r));
+        if (STAGED) begin : g_staged
+          always_ff @(posedge clk) begin
+            row_ce <= ce && row == ROW_W'(r);
+            if (ce && row == ROW_W'(r)) begin
+              row_we    <= we;
+              row_addr  <= tile_addr;
+              row_wdata <= wdata_line;
+            end
+          end
+        end else begin : g_direct
+          assign row_ce = ce && row == ROW_W'(r);
+          assign row_we = we;
+          assign row_addr = tile_addr;
+          assign row_wdata = wdata_line;
+        end
 
         for (genvar c = 0; c < COLS; c++) begin : g_col
           if (FAMILY == FAMILY_256X256) begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .we_in  (row_we),
+                .addr_in(row_addr),
+                .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])
             );
           end else if (FAMILY == FAMILY_256X128) begin : g_256x128
             fakeram_256x128 u_macro (
                 .clk    (clk),
                 .ce_in  (row_ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .we_in  (row_we),
+                .addr_in(row_addr),
+                .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])
             );
           end else begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (row_ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wdata_line[c*BITS+:BITS]),
+                .we_in  (row_we),
+                .addr_in(row_addr),
+                .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])
             );
           end
@@ -219,6 +262,10 @@ module lyr_ram_1p #(
     // output mux
     assign rdata_selected = rdata_line[read_row];
     assign rdata          = rdata_selected[WIDTH-1:0];
+
+    // write data that only the flop mapping uses
+    logic unused_cmd;
+    assign unused_cmd = ^{cmd_wdata};
 
     if (LINE_W > WIDTH) begin : g_pad
       logic [LINE_W-WIDTH-1:0] rdata_pad_unused;

@@ -7,6 +7,8 @@ module lyr_ram_1r1w #(
     parameter int    WIDTH  = 256,
     // auto, flops, fakeregfile_128x64 or fakeregfile_64x64
     parameter string MACRO  = "auto",
+    // commands registered ahead of the macro pins, one copy per macro row
+    parameter bit    STAGED = 1'b0,
     localparam int   ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -90,6 +92,44 @@ module lyr_ram_1r1w #(
   // Read data appears on rdata exactly one cycle after a cycle with re high,
   // in every mapping, and is not defined after a cycle without a read. A read
   // of the address being written in the same cycle returns the old word.
+  // Staged, every command waits a cycle in a register, so read data appears
+  // two cycles after the command. A read then returns the word of a write
+  // commanded in the same cycle, taken from the write register.
+
+  logic              cmd_re;
+  logic [ADDR_W-1:0] cmd_raddr;
+  logic              cmd_we;
+  logic [ADDR_W-1:0] cmd_waddr;
+  logic [ WIDTH-1:0] cmd_wdata;
+  logic [ WIDTH-1:0] store_rdata;
+
+  if (STAGED) begin : g_staged
+    logic             landed;
+    logic [WIDTH-1:0] landed_data;
+
+    always_ff @(posedge clk) begin
+      cmd_re <= re;
+      cmd_we <= we;
+      if (re) cmd_raddr <= raddr;
+      if (we) begin
+        cmd_waddr <= waddr;
+        cmd_wdata <= wdata;
+      end
+      if (cmd_re) begin
+        landed      <= cmd_we && cmd_waddr == cmd_raddr;
+        landed_data <= cmd_wdata;
+      end
+    end
+
+    assign rdata = landed ? landed_data : store_rdata;
+  end else begin : g_direct
+    assign cmd_re    = re;
+    assign cmd_raddr = raddr;
+    assign cmd_we    = we;
+    assign cmd_waddr = waddr;
+    assign cmd_wdata = wdata;
+    assign rdata     = store_rdata;
+  end
 
   if (FAMILY == FAMILY_NONE) begin : g_bad_macro
     $error("lyr_ram_1r1w: unknown MACRO %s", MACRO);
@@ -101,11 +141,11 @@ module lyr_ram_1r1w #(
 
     // an address past a depth that is not a power of two reads as zero
     always_ff @(posedge clk) begin
-      if (re) rdata <= (32'(raddr) < DEPTH) ? mem[raddr] : '0;
+      if (cmd_re) store_rdata <= (32'(cmd_raddr) < DEPTH) ? mem[cmd_raddr] : '0;
     end
 
     always_ff @(posedge clk) begin
-      if (we && 32'(waddr) < DEPTH) mem[waddr] <= wdata;
+      if (cmd_we && 32'(cmd_waddr) < DEPTH) mem[cmd_waddr] <= cmd_wdata;
     end
 
   end
@@ -149,41 +189,61 @@ module lyr_ram_1r1w #(
 
     // read row, held for the output mux
     always_ff @(posedge clk) begin
-      if (re) read_row_q <= read_row;
+      if (cmd_re) read_row_q <= ROW_W'(WIDE_ADDR_W'(cmd_raddr) >> TILE_ADDR_W);
     end
 
-    // macro tiles, always written whole
+    // Macro tiles, always written whole. Staged, each row loads its own copy
+    // of a command, to keep the load on each flop small across a spread-out
+    // array.
     for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
       if (r < ROWS) begin : g_used
-        logic row_re;
-        logic row_we;
+        logic                   row_re;
+        logic                   row_we;
+        logic [TILE_ADDR_W-1:0] row_raddr;
+        logic [TILE_ADDR_W-1:0] row_waddr;
+        logic [     LINE_W-1:0] row_wdata;
 
-        assign row_re = re & (read_row == ROW_W'(r));
-        assign row_we = we & (write_row == ROW_W'(r));
+        if (STAGED) begin : g_staged
+          always_ff @(posedge clk) begin
+            row_re <= re && read_row == ROW_W'(r);
+            row_we <= we && write_row == ROW_W'(r);
+            if (re && read_row == ROW_W'(r)) row_raddr <= tile_raddr;
+            if (we && write_row == ROW_W'(r)) begin
+              row_waddr <= tile_waddr;
+              row_wdata <= wdata_line;
+            end
+          end
+        end else begin : g_direct
+          assign row_re    = re && read_row == ROW_W'(r);
+          assign row_we    = we && write_row == ROW_W'(r);
+          assign row_raddr = tile_raddr;
+          assign row_waddr = tile_waddr;
+          assign row_wdata = wdata_line;
+        end
 
         for (genvar c = 0; c < COLS; c++) begin : g_col
           if (FAMILY == FAMILY_128X64) begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_re),
-                .raddr_in (tile_raddr),
+                .raddr_in (row_raddr),
                 .rdata_out(rdata_line[r][c*MACRO_BITS+:MACRO_BITS]),
                 .wclk     (clk),
                 .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (wdata_line[c*MACRO_BITS+:MACRO_BITS]),
+                .waddr_in (row_waddr),
+                .wdata_in (row_wdata[c*MACRO_BITS+:MACRO_BITS]),
                 .wmask_in ({MACRO_BITS{1'b1}})
             );
           end else begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_re),
-                .raddr_in (tile_raddr),
+                .raddr_in (row_raddr),
                 .rdata_out(rdata_line[r][c*MACRO_BITS+:MACRO_BITS]),
                 .wclk     (clk),
                 .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (wdata_line[c*MACRO_BITS+:MACRO_BITS]),
+                .waddr_in (row_waddr),
+                .wdata_in (row_wdata[c*MACRO_BITS+:MACRO_BITS]),
                 .wmask_in ({MACRO_BITS{1'b1}})
             );
           end
@@ -195,7 +255,11 @@ module lyr_ram_1r1w #(
 
     // output mux
     assign rdata_selected = rdata_line[read_row_q];
-    assign rdata          = rdata_selected[WIDTH-1:0];
+    assign store_rdata    = rdata_selected[WIDTH-1:0];
+
+    // commands that only the flop mapping and the forwarding use
+    logic unused_cmd;
+    assign unused_cmd = ^{cmd_we, cmd_waddr, cmd_wdata};
 
     if (LINE_W > WIDTH) begin : g_pad
       logic [LINE_W-WIDTH-1:0] rdata_pad_unused;

@@ -840,7 +840,7 @@ module lyr_rnic_tx
   // the WQE of a read error. A release of its hold starts the count again,
   // because a recovery of another QP may come first. The longest case is a NAK
   // at the head of the ACK queue that waits for its hold and its recovery.
-  localparam int ACK_PATH_BOUND = 950;
+  localparam int ACK_PATH_BOUND = 970;
 
   logic        rtx_qpc_read;
   logic        rtx_search;
@@ -848,7 +848,7 @@ module lyr_rnic_tx
   logic        ack_excused;
   int unsigned ack_wait_cycles;
 
-  // the search takes two cycles per entry ahead of the failed WQE
+  // the search takes three cycles per entry ahead of the failed WQE
   assign rtx_search = u_rtx.u_decide.u_recover.step_search;
 
   assign ack_wait = ack_valid && !ack_ready;

@@ -150,7 +150,11 @@ module lyr_rtx
   logic                         room;
   logic                         cmpl_room;
 
-  // row stage
+  // read and row stages
+  logic                         a_valid;
+  logic        [     QPN_W-1:0] a_qpn;
+  logic                         a_entry;
+  logic                         a_bound;
   logic                         c_valid;
   record_t                      c_rec;
   issue_rec_t                   c_iss;
@@ -167,6 +171,8 @@ module lyr_rtx
   // bound stage
   logic                         b_valid;
   logic        [     QPN_W-1:0] b_qpn;
+  logic                         b1_valid;
+  logic        [     QPN_W-1:0] b1_qpn;
 
   // walk stage
   state_e                       state;
@@ -197,6 +203,8 @@ module lyr_rtx
   logic                         walk_busy;
   logic                         walk_more;
   logic                         walk_deciding;
+  logic                         walk_loading;
+  logic                         early_sent;
   logic                         walk_read;
   logic        [     PTR_W-1:0] walk_addr;
   logic                         retire;
@@ -248,8 +256,7 @@ module lyr_rtx
   logic                         pop_read;
   logic        [     PTR_W-1:0] alloc_next;
   logic                         entry_avail;
-  logic                         table_we;
-  logic                         links_we;
+  logic                         mem_busy;
 
   // row updates
   qp_row_t                      row_update;
@@ -309,9 +316,15 @@ module lyr_rtx
       .cfg_head       (cfg_head),
       .iss_head       (iss_head),
       .ack_cancel     (ack_cancel),
+      .a_valid        (a_valid),
+      .a_qpn          (a_qpn),
+      .a_entry        (a_entry),
+      .a_bound        (a_bound),
+      .b1_valid       (b1_valid),
+      .b1_qpn         (b1_qpn),
       .c_valid        (c_valid),
       .c_qpn          (c_rec.qpn),
-      .c_entry        (c_entry),
+      .c_extend       (c_extend),
       .c_bound        (c_bound),
       .b_valid        (b_valid),
       .b_qpn          (b_qpn),
@@ -322,6 +335,8 @@ module lyr_rtx
       .walk_skip      (walk_skip),
       .walk_more      (walk_more),
       .walk_deciding  (walk_deciding),
+      .walk_loading   (walk_loading),
+      .early_sent     (early_sent),
       .implied_set    (implied_set),
       .c_write        (c_write),
       .c_job          (c_rec.job),
@@ -374,6 +389,10 @@ module lyr_rtx
       .alloc_next  (alloc_next),
       .pop_read    (pop_read),
       .row_rdata   (row_rdata),
+      .a_valid     (a_valid),
+      .a_qpn       (a_qpn),
+      .a_entry     (a_entry),
+      .a_bound     (a_bound),
       .c_valid     (c_valid),
       .c_rec       (c_rec),
       .c_iss       (c_iss),
@@ -412,6 +431,9 @@ module lyr_rtx
       .row_rdata    (row_rdata),
       .fin_done     (fin_done),
       .b_qpn        (b_qpn),
+      .b1_valid     (b1_valid),
+      .b1_qpn       (b1_qpn),
+      .take_entry   (take_append || take_extend),
       .c_extend     (c_extend),
       .ack_cancel   (ack_cancel),
       .fin_valid    (fin_valid),
@@ -450,6 +472,8 @@ module lyr_rtx
       .walk_busy    (walk_busy),
       .walk_more    (walk_more),
       .walk_deciding(walk_deciding),
+      .walk_loading (walk_loading),
+      .early_sent   (early_sent),
       .walk_read    (walk_read),
       .walk_addr    (walk_addr),
       .retire       (retire),
@@ -651,7 +675,6 @@ module lyr_rtx
       .chain_any     (chain_any),
       .chain_start   (chain_start),
       .chain_count   (chain_count),
-      .fin_valid     (fin_valid),
       .finish_go     (finish_go),
       .fin_key       (fin_key),
       .row_q         (row_q),
@@ -665,8 +688,7 @@ module lyr_rtx
       .pop_read      (pop_read),
       .alloc_next    (alloc_next),
       .entry_avail   (entry_avail),
-      .table_we      (table_we),
-      .links_we      (links_we)
+      .mem_busy      (mem_busy)
   );
 
   // ===========================================================================
@@ -675,7 +697,7 @@ module lyr_rtx
 
   assign active = state != ST_IDLE || c_valid || b_valid || fin_valid || queued || cmpl_valid
       || credit_ret_valid || walk_busy || hold_valid || stat_ev != '0 || hold_busy
-      || tmr_busy || block_count != '0 || table_we || links_we;
+      || tmr_busy || block_count != '0 || mem_busy || a_valid || b1_valid;
 
   logic unused_inputs;
   assign unused_inputs = ^{head_entry.done,

@@ -41,31 +41,24 @@ module lyr_rtx_bound
     output logic             b_plus_in_window,
     output logic             b_replay_on,
     output logic             b_live_below_plus,
-    output logic             b_clamp
+    output logic             b_clamp,
+
+    // second record, waiting behind the first
+    output logic             b1_valid,
+    output logic [QPN_W-1:0] b1_qpn
 );
 
   logic b_forward;
+  logic b1_forward;
   logic c_forward;
+  logic c_enter;
+  row_t c_row;
+  logic first_free;
+  logic second_live;
+  rec_t b1_rec;
+  row_t row_b1;
 
-  // Positions are taken relative to the oldest unacknowledged PSN, from the
-  // registered row, so no arithmetic follows the table read.
-  localparam int PSN_LOW_W = PSN_W / 2;
-  localparam int PSN_HIGH_W = PSN_W - PSN_LOW_W;
-
-  // Subtracts and compares of the stage are split in two halves, with the
-  // upper half formed for both carries, because synthesis maps a 24-bit
-  // subtract to a ripple chain that takes most of the cycle.
-  function automatic logic [PSN_W-1:0] psn_minus(input logic [PSN_W-1:0] a,
-                                                 input logic [PSN_W-1:0] b, input logic borrow);
-    logic [PSN_LOW_W:0] low;
-    logic [PSN_HIGH_W-1:0] high_carry;
-    logic [PSN_HIGH_W-1:0] high_plain;
-    low = {1'b0, a[PSN_LOW_W-1:0]} + {1'b0, ~b[PSN_LOW_W-1:0]} + (PSN_LOW_W + 1)'(!borrow);
-    high_plain = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W];
-    high_carry = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W] + 1'b1;
-    return {low[PSN_LOW_W] ? high_carry : high_plain, low[PSN_LOW_W-1:0]};
-  endfunction
-
+  // compare split in halves, like the subtract
   function automatic logic psn_below(input logic [PSN_W-1:0] a, input logic [PSN_W-1:0] b);
     logic high_less;
     logic high_equal;
@@ -76,6 +69,8 @@ module lyr_rtx_bound
     return high_less || high_equal && low_less;
   endfunction
 
+  // Positions are taken relative to the oldest unacknowledged PSN, from the
+  // registered row, so no arithmetic follows the table read.
   assign b_rel_psn       = psn_minus(b_rec.walk_psn, row_b.una, 1'b0);
   assign b_rel_psn_plus  = psn_minus(b_rec.psn_plus, row_b.una, 1'b0);
   assign b_rel_live      = psn_minus(row_b.mode.run.live, row_b.una, 1'b0);
@@ -114,29 +109,59 @@ module lyr_rtx_bound
   assign b_clamp              = b_replay_on && b_live_below_plus && !b_rec.is_rsp;
   assign b_una_minus_one      = psn_minus(row_b.una, PSN_W'(1), 1'b0);
 
+  // The stage holds two records, so that an ACK record can be picked while
+  // the one before it still waits here. Only ACK records use the second slot,
+  // because every other record of the stage runs alone. A cancel clears the
+  // valid bits only, to keep it off the selects of the row registers.
+  assign c_enter              = c_bound && !(ack_cancel && c_rec.job == JOB_ACK);
+  assign first_free           = !b_valid || handoff;
+  assign second_live          = b1_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_valid <= 1'b0;
-    else if (c_bound) b_valid <= !(ack_cancel && c_rec.job == JOB_ACK);
-    else if (handoff || ack_cancel && b_rec.job == JOB_ACK) b_valid <= 1'b0;
+    if (!rst_n) begin
+      b_valid  <= 1'b0;
+      b1_valid <= 1'b0;
+    end else if (first_free) begin
+      b_valid  <= second_live ? !ack_cancel : c_enter;
+      b1_valid <= second_live && c_enter;
+    end else begin
+      b_valid  <= !(ack_cancel && b_rec.job == JOB_ACK);
+      b1_valid <= second_live ? !ack_cancel : c_enter;
+    end
   end
 
-  // The finish stage writes the row of the QP waiting here, so its new row is
+  // The finish stage writes the row of a QP waiting here, so its new row is
   // taken over. It waits while that record is still in the row stage.
-  assign b_forward = b_valid && finish_go && fin_key == b_rec.qpn;
+  assign b_forward  = b_valid && finish_go && fin_key == b_rec.qpn;
+  assign b1_forward = b1_valid && finish_go && fin_key == b1_rec.qpn;
 
-  // A record read its row in the cycle in which the finish stage wrote it, so
+  // A record read its row in the cycle before the finish stage wrote it, so
   // it takes the written row, which the finish stage keeps for a cycle.
-  assign c_forward = fin_done && fin_key == c_rec.qpn;
+  assign c_forward  = fin_done && fin_key == c_rec.qpn;
+  assign c_row      = c_forward ? row_q : row_rdata;
 
   always_ff @(posedge clk) begin
-    if (c_bound) begin
+    if (first_free && second_live) begin
+      b_rec <= b1_rec;
+      row_b <= b1_forward ? row_finish : row_b1;
+    end else if (first_free && c_bound) begin
       b_rec       <= c_rec;
       b_rec.known <= c_known;
-      row_b       <= c_forward ? row_q : row_rdata;
+      row_b       <= c_row;
     end else if (b_forward) begin
       row_b <= row_finish;
     end
+
+    if (c_bound && second_live == first_free) begin
+      b1_rec       <= c_rec;
+      b1_rec.known <= c_known;
+      row_b1       <= c_row;
+    end else if (b1_forward) begin
+      row_b1 <= row_finish;
+    end
   end
+
+  assign b1_qpn = b1_rec.qpn;
 
   // ===========================================================================
   // Assertions
@@ -144,7 +169,7 @@ module lyr_rtx_bound
 
 `ifndef SYNTHESIS
   a_bound_free :
-  assert property (@(posedge clk) disable iff (!rst_n) c_bound |-> !b_valid || handoff)
+  assert property (@(posedge clk) disable iff (!rst_n) c_enter |-> first_free || !second_live)
   else $error("lyr_rtx_bound: bound stage full when the row stage passed a record");
 `endif
 

@@ -29,8 +29,11 @@ module lyr_rtx_decide
     input  row_t             row_rdata,
     input  logic             c_extend,
     input  logic             ack_cancel,
+    input  logic             take_entry,
     output logic             b_valid,
     output logic [QPN_W-1:0] b_qpn,
+    output logic             b1_valid,
+    output logic [QPN_W-1:0] b1_qpn,
 
     // finish stage
     input logic             fin_valid,
@@ -74,6 +77,8 @@ module lyr_rtx_decide
     output logic                    walk_busy,
     output logic                    walk_more,
     output logic                    walk_deciding,
+    output logic                    walk_loading,
+    output logic                    early_sent,
     output logic                    walk_read,
     output logic   [     PTR_W-1:0] walk_addr,
     output logic                    retire,
@@ -147,6 +152,13 @@ module lyr_rtx_decide
   logic             nak_window;
   logic             rsp_beyond;
   logic             clamped;
+  logic [PSN_W-1:0] rel_psn_raw;
+  logic [PSN_W-1:0] rel_plus_raw;
+  logic [PSN_W-1:0] rel_live_less;
+  logic [PSN_W-1:0] rel_live;
+  logic             plus_zero_raw;
+  logic             live_zero;
+  logic             plus_zero;
   logic [PSN_W-1:0] horizon_q;
   logic [PSN_W-1:0] walk_psn_plus;
   logic             ack_void;
@@ -156,6 +168,9 @@ module lyr_rtx_decide
   logic             b_wait;
   logic             enter_ack;
   logic             first_read;
+  logic             early_read;
+  logic             resume;
+  logic             walk_can_resume;
   logic             walk_can_start;
   logic             walk_port_free;
   logic             stop;
@@ -197,7 +212,9 @@ module lyr_rtx_decide
       .b_plus_in_window (b_plus_in_window),
       .b_replay_on      (b_replay_on),
       .b_live_below_plus(b_live_below_plus),
-      .b_clamp          (b_clamp)
+      .b_clamp          (b_clamp),
+      .b1_valid         (b1_valid),
+      .b1_qpn           (b1_qpn)
   );
 
   assign b_qpn = b_rec.qpn;
@@ -208,7 +225,7 @@ module lyr_rtx_decide
 
   assign state_drop = !known_q || row_w.state != QPS_RTS;
   assign walk_drop = state_drop || !window_hit || rsp_beyond;
-  assign ack_void = !walk_drop && (row_w.empty || rel_psn_plus == '0);
+  assign ack_void = !walk_drop && (row_w.empty || plus_zero);
   assign decide_ack = state == ST_DECIDE && job == JOB_ACK && !check_nak;
   assign decide_rec = state == ST_DECIDE && job == JOB_REC;
   assign decide_check = state == ST_DECIDE && job == JOB_ACK && check_nak;
@@ -220,7 +237,7 @@ module lyr_rtx_decide
   // sequence NAK at the PSN of the last sequence NAK rewind, with nothing
   // acknowledged since, is a copy.
   assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
-  assign nak_skip = rel_psn_plus == '0;
+  assign nak_skip = plus_zero;
 
   always_comb begin
     unique case (rec_kind)
@@ -277,7 +294,7 @@ module lyr_rtx_decide
           else if (job == JOB_ACK && walk_skip) state <= handoff ? ST_DECIDE : ST_IDLE;
           else if (job == JOB_REC && rec_drop) state <= ST_RELEASE;
           else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
-          else if (first_read) state <= ST_WALK;
+          else if (first_read || resume) state <= ST_WALK;
         end
         ST_WALK: begin
           if (stop && job == JOB_REC) state <= ST_FINISH;
@@ -339,17 +356,32 @@ module lyr_rtx_decide
   always_ff @(posedge clk) begin
     if (handoff) begin
       row_w         <= row_b;
-      rel_psn       <= b_clamp ? b_rel_live_less : b_rel_psn;
-      rel_psn_plus  <= b_clamp ? b_rel_live : b_rel_psn_plus;
+      rel_psn_raw   <= b_rel_psn;
+      rel_plus_raw  <= b_rel_psn_plus;
+      rel_live_less <= b_rel_live_less;
+      rel_live      <= b_rel_live;
+      plus_zero_raw <= b_rec.psn_plus == row_b.una;
+      live_zero     <= row_b.mode.run.live == row_b.una;
       rel_horizon   <= b_rel_horizon;
       una_minus_one <= b_una_minus_one;
+    end
+  end
+
+  // The clamp at the live PSN is applied in DECIDE, a cycle before the walk
+  // first compares, to keep the mux off the window checks of the bound stage.
+  assign plus_zero = clamped ? live_zero : plus_zero_raw;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_DECIDE) begin
+      rel_psn      <= clamped ? rel_live_less : rel_psn_raw;
+      rel_psn_plus <= clamped ? rel_live : rel_plus_raw;
     end
   end
 
   // implied sequence error seen by the walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_implied <= 1'b0;
-    else if (first_read) walk_implied <= 1'b0;
+    else if (first_read || resume) walk_implied <= 1'b0;
     else if (implied) walk_implied <= 1'b1;
   end
 
@@ -363,6 +395,19 @@ module lyr_rtx_decide
   assign first_read = state == ST_DECIDE && !walk_skip && walk_can_start && walk_port_free
       && (!fin_valid || finish_go);
 
+  // The head entry of a record that may walk is read as the record enters the
+  // stage, unless an issue record uses the ports in that cycle, so a record
+  // that retires one entry leaves after three cycles.
+  assign early_read = handoff && !b_rec.check_nak && (b_rec.job == JOB_ACK || b_rec.job == JOB_REC)
+      && !row_b.empty && !take_entry && walk_port_free;
+  assign resume = state == ST_DECIDE && !walk_skip && early_sent && walk_can_resume
+      && (!fin_valid || finish_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) early_sent <= 1'b0;
+    else early_sent <= early_read;
+  end
+
   lyr_rtx_walk #(
       .CFG       (CFG),
       .entry_t   (entry_t),
@@ -374,8 +419,14 @@ module lyr_rtx_decide
       .busy         (walk_busy),
       .can_start    (walk_can_start),
       .start        (first_read),
+      .can_resume   (walk_can_resume),
+      .resume       (resume),
+      .early        (early_read),
+      .early_head   (row_b.head),
+      .early_tail   (row_b.tail),
       .port_free    (walk_port_free),
       .more         (walk_more),
+      .loading      (walk_loading),
       .deciding     (walk_deciding),
       .is_rsp       (walk_is_rsp),
       .list_head    (row_w.head),
@@ -479,7 +530,8 @@ module lyr_rtx_decide
   else $error("lyr_rtx_decide: recovery of QP %0d without its hold", row_key);
 
   a_walk_result_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) first_read |-> !fin_valid || finish_go)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_read || resume |-> !fin_valid || finish_go)
   else $error("lyr_rtx_decide: walk started before the finish stage used the last result");
 
   a_cancel_alone :

@@ -158,11 +158,12 @@ module lyr_rtx_finish
 
   assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
 
-  // The finish stage waits for room for its gate message and timer command.
-  // Nothing else writes a row or a link in its cycle, because no issue record
-  // is picked while it is full or about to fill.
+  // The finish stage waits for room for its gate message and timer command,
+  // and for an issue record in the row stage to write its row and link. No
+  // issue record is picked while the stage is full or about to fill, so
+  // nothing else writes a row or a link in its cycle.
   assign finish_go = fin_valid && block_count == '0 && tmr_in_ready
-      && !(c_bound && c_qpn == fin_key);
+      && !(c_bound && c_qpn == fin_key) && !c_entry;
 
   assign implied_set = finish_go && fin_job == JOB_ACK && walk_implied
       && !row_finish.mode.run.ignore;
@@ -396,8 +397,8 @@ module lyr_rtx_finish
   end
 
   logic unused_fields;
-  assign unused_fields = ^{cause_new.syndrome, cause_new.wqe_idx, row_rdata, cmpl_in_ready, flush_q.slots, flush_q.qpn, retire_entry.slots,
-      retire_entry.first_psn};
+  assign unused_fields = ^{cause_new.syndrome, cause_new.wqe_idx, row_rdata, cmpl_in_ready,
+      flush_q.slots, flush_q.qpn, retire_entry.slots, retire_entry.first_psn};
 
   // ===========================================================================
   // Assertions

@@ -1,5 +1,5 @@
 // =============================================================================
-// lyr_rtx_lookup.sv : retransmit row stage, row read of a picked record
+// lyr_rtx_lookup.sv : retransmit read and row stages of a picked record
 // =============================================================================
 
 module lyr_rtx_lookup
@@ -33,6 +33,12 @@ module lyr_rtx_lookup
     input logic                   pop_read,
     input row_t                   row_rdata,
 
+    // record in the read stage, while the table reads its row
+    output logic             a_valid,
+    output logic [QPN_W-1:0] a_qpn,
+    output logic             a_entry,
+    output logic             a_bound,
+
     // record in the row stage
     output logic                   c_valid,
     output rec_t                   c_rec,
@@ -48,7 +54,54 @@ module lyr_rtx_lookup
     output logic                   c_bound
 );
 
-  logic [NUM_QP-1:0] known;
+  logic       [NUM_QP-1:0] known;
+  rec_t                    a_rec;
+  issue_rec_t              a_iss;
+  flush_rec_t              a_flush;
+  logic       [ PTR_W-1:0] a_alloc_ptr;
+  logic                    a_popped;
+  logic                    a_nak;
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  // The table and link reads of the pick wait here a cycle in the registers
+  // of the RAM wrappers, so that no pick decision reaches a macro pin.
+  // The PSN steps of the record are taken here, off the pick path. A NAK and
+  // a recovery job acknowledge up to the PSN before their own.
+  assign a_nak = a_rec.job == JOB_REC || a_rec.check_nak;
+  assign a_qpn = a_rec.qpn;
+  assign a_entry = a_valid && (a_rec.job == JOB_APPEND || a_rec.job == JOB_EXTEND);
+  assign a_bound = a_valid && (a_rec.job == JOB_ACK || a_rec.job == JOB_REC
+      || a_rec.job == JOB_FIRE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid     <= 1'b0;
+      a_rec       <= '0;
+      a_alloc_ptr <= '0;
+      a_popped    <= 1'b0;
+      a_flush     <= '0;
+    end else begin
+      a_valid <= take_row && !(ack_cancel && take_ack);
+      if (take_row) begin
+        a_rec       <= pick_rec;
+        a_alloc_ptr <= alloc_next;
+        a_popped    <= pop_read;
+      end
+      if (take_flush) a_flush <= flush_rec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_append || take_extend || take_live) a_iss <= iss_head;
+  end
+
+  // ===========================================================================
+  // Row stage
+  // ===========================================================================
+
 
   // the configured bit is looked up here, off the pick path
   assign c_known = known[c_rec.qpn];
@@ -68,18 +121,20 @@ module lyr_rtx_lookup
       alloc_popped <= 1'b0;
       flush_q      <= '0;
     end else begin
-      c_valid <= take_row && !(ack_cancel && take_ack);
-      if (take_row) begin
-        c_rec        <= pick_rec;
-        alloc_ptr    <= alloc_next;
-        alloc_popped <= pop_read;
+      c_valid <= a_valid && !(ack_cancel && a_rec.job == JOB_ACK);
+      if (a_valid) begin
+        c_rec          <= a_rec;
+        c_rec.psn_plus <= a_rec.psn_plus + PSN_W'(!a_nak);
+        c_rec.walk_psn <= a_rec.walk_psn - PSN_W'(a_nak);
+        alloc_ptr      <= a_alloc_ptr;
+        alloc_popped   <= a_popped;
+        flush_q        <= a_flush;
       end
-      if (take_flush) flush_q <= flush_rec;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_append || take_extend || take_live) c_iss <= iss_head;
+    if (a_valid) c_iss <= a_iss;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,15 +175,15 @@ module lyr_rtx_lookup
       c_valid && c_rec.job == JOB_APPEND |-> c_known && row_rdata.state != QPS_ERROR)
   else $error("lyr_rtx_lookup: issue record for QP %0d, unconfigured or in error", c_rec.qpn);
 
-  logic row_fresh;
+  logic [1:0] row_fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) row_fresh <= 1'b0;
-    else row_fresh <= take_row;
+    if (!rst_n) row_fresh <= '0;
+    else row_fresh <= {row_fresh[0], take_row};
   end
 
   a_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> row_fresh)
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> row_fresh[1])
   else $error("lyr_rtx_lookup: QP %0d row used without a read", c_rec.qpn);
 `endif
 

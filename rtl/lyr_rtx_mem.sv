@@ -54,7 +54,6 @@ module lyr_rtx_mem
     input logic   [CNT_W-1:0] chain_count,
 
     // finish stage
-    input logic             fin_valid,
     input logic             finish_go,
     input logic [QPN_W-1:0] fin_key,
     input row_t             row_q,
@@ -70,8 +69,7 @@ module lyr_rtx_mem
     output logic               pop_read,
     output logic   [PTR_W-1:0] alloc_next,
     output logic               entry_avail,
-    output logic               table_we,
-    output logic               links_we
+    output logic               mem_busy
 );
 
   logic               row_re;
@@ -93,88 +91,38 @@ module lyr_rtx_mem
 
   // free list, threaded through the link RAM
   logic   [PTR_W-1:0] free_head;
+  logic   [PTR_W-1:0] free_tail;
   logic   [CNT_W-1:0] free_len;
   logic   [CNT_W-1:0] fresh;  // entries never handed out yet
 
-  // The write commands of the table and the links are registered, so the
-  // macro pins are loaded by a flop and wire only. A read of a word whose
-  // write still waits in that register returns the registered data, so both
-  // memories behave as if written in the cycle of the command. The address
-  // compare is made after the read, from flops, to keep it off the pick path.
-  logic   [QPN_W-1:0] table_waddr;
-  row_t               table_wdata;
-  row_t               table_rdata;
-  logic   [QPN_W-1:0] table_raddr;
-  logic               table_landed;
-  logic   [QPN_W-1:0] table_landed_addr;
-  row_t               table_landed_data;
-
-  logic   [PTR_W-1:0] links_waddr;
-  logic   [PTR_W-1:0] links_wdata;
-  logic   [PTR_W-1:0] links_rdata;
-  logic   [PTR_W-1:0] links_raddr;
-  logic               links_landed;
-  logic   [PTR_W-1:0] links_landed_addr;
-  logic   [PTR_W-1:0] links_landed_data;
-
+  // Every memory registers its commands ahead of the macro pins, so a read
+  // returns its data two cycles after the command. A read sees every write
+  // commanded before it or in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_we     <= 1'b0;
-      table_landed <= 1'b0;
-      links_we     <= 1'b0;
-      links_landed <= 1'b0;
-    end else begin
-      table_we <= row_we;
-      links_we <= link_we;
-      if (row_re) table_landed <= table_we;
-      if (link_re) links_landed <= links_we;
-    end
+    if (!rst_n) mem_busy <= 1'b0;
+    else mem_busy <= row_we || link_we || pool_ce;
   end
-
-  always_ff @(posedge clk) begin
-    if (row_we) begin
-      table_waddr <= row_waddr;
-      table_wdata <= row_wdata;
-    end
-    if (link_we) begin
-      links_waddr <= link_waddr;
-      links_wdata <= link_wdata;
-    end
-    if (row_re) begin
-      table_raddr       <= row_raddr;
-      table_landed_addr <= table_waddr;
-      table_landed_data <= table_wdata;
-    end
-    if (link_re) begin
-      links_raddr       <= link_raddr;
-      links_landed_addr <= links_waddr;
-      links_landed_data <= links_wdata;
-    end
-  end
-
-  assign row_rdata = (table_landed && table_landed_addr == table_raddr) ? table_landed_data
-      : table_rdata;
-  assign link_rdata = (links_landed && links_landed_addr == links_raddr) ? links_landed_data
-      : links_rdata;
 
   // An issue record and an ACK record each read and write a row, so the
   // table and the links take one read and one write per cycle.
   lyr_ram_1r1w #(
-      .DEPTH(NUM_QP),
-      .WIDTH($bits(row_t))
+      .DEPTH (NUM_QP),
+      .WIDTH ($bits(row_t)),
+      .STAGED(1'b1)
   ) u_qp_table (
       .clk  (clk),
       .re   (row_re),
       .raddr(row_raddr),
-      .rdata(table_rdata),
-      .we   (table_we),
-      .waddr(table_waddr),
-      .wdata(table_wdata)
+      .rdata(row_rdata),
+      .we   (row_we),
+      .waddr(row_waddr),
+      .wdata(row_wdata)
   );
 
   lyr_ram_1p #(
-      .DEPTH(ENTRIES),
-      .WIDTH($bits(entry_t))
+      .DEPTH (ENTRIES),
+      .WIDTH ($bits(entry_t)),
+      .STAGED(1'b1)
   ) u_pool (
       .clk  (clk),
       .ce   (pool_ce),
@@ -185,16 +133,17 @@ module lyr_rtx_mem
   );
 
   lyr_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(PTR_W)
+      .DEPTH (ENTRIES),
+      .WIDTH (PTR_W),
+      .STAGED(1'b1)
   ) u_links (
       .clk  (clk),
       .re   (link_re),
       .raddr(link_raddr),
-      .rdata(links_rdata),
-      .we   (links_we),
-      .waddr(links_waddr),
-      .wdata(links_wdata)
+      .rdata(link_rdata),
+      .we   (link_we),
+      .waddr(link_waddr),
+      .wdata(link_wdata)
   );
 
   // ===========================================================================
@@ -202,6 +151,12 @@ module lyr_rtx_mem
   // ===========================================================================
 
   logic tail_link;
+  logic pop_landing;
+  logic pop_last;
+  logic last_a;
+  logic last_c;
+  logic appended;
+  logic truncated;
 
   assign pop_read  = (take_append || take_extend) && free_len != '0;
   assign tail_link = c_entry && !list_was_empty;
@@ -221,25 +176,8 @@ module lyr_rtx_mem
     link_re    = 1'b0;
     link_raddr = walk_addr;
     link_we    = 1'b0;
-    link_waddr = chain_last;
-    link_wdata = free_head;
-
-    // take an entry off the free list and write it
-    if (pop_read) begin
-      link_re    = 1'b1;
-      link_raddr = free_head;
-    end
-    if (take_append) begin
-      pool_ce                   = 1'b1;
-      pool_we                   = 1'b1;
-      pool_addr                 = alloc_next;
-      pool_wdata.head.wqe_idx   = iss_head.wqe_idx;
-      pool_wdata.head.slots     = iss_head.slots;
-      pool_wdata.head.op        = iss_head.wqe_op;
-      pool_wdata.head.first_psn = iss_head.first_psn;
-      pool_wdata.last_psn       = iss_head.last_psn;
-      pool_wdata.done           = iss_head.done;
-    end
+    link_waddr = free_tail;
+    link_wdata = row_q.head;
 
     // row update of an issue or configuration record, and the tail link
     if (c_write) begin
@@ -301,10 +239,10 @@ module lyr_rtx_mem
       row_we    = 1'b1;
       row_waddr = row_key;
       row_wdata = row_trunc;
-      if (chain_any) begin
+      if (chain_any && free_len != '0) begin
         link_we    = 1'b1;
-        link_waddr = row_q.tail;
-        link_wdata = free_head;
+        link_waddr = free_tail;
+        link_wdata = chain_start;
       end
       if (trunc_reopen) begin
         pool_ce             = 1'b1;
@@ -316,16 +254,34 @@ module lyr_rtx_mem
       end
     end
 
-    // write back the head and splice the retired chain onto the free list
+    // write back the head and append the retired chain to the free list
     if (finish_go) begin
       row_we    = 1'b1;
       row_waddr = fin_key;
       row_wdata = row_finish;
-      if (retired_any) begin
+      if (retired_any && free_len != '0) begin
         link_we    = 1'b1;
-        link_waddr = chain_last;
-        link_wdata = free_head;
+        link_waddr = free_tail;
+        link_wdata = row_q.head;
       end
+    end
+
+    // Take an entry off the free list and write it. The pick's decisions come
+    // late in the cycle, so they select last, which the port assertions allow.
+    if (pop_read) begin
+      link_re    = 1'b1;
+      link_raddr = alloc_next;
+    end
+    if (take_append) begin
+      pool_ce                   = 1'b1;
+      pool_we                   = 1'b1;
+      pool_addr                 = alloc_next;
+      pool_wdata.head.wqe_idx   = iss_head.wqe_idx;
+      pool_wdata.head.slots     = iss_head.slots;
+      pool_wdata.head.op        = iss_head.wqe_op;
+      pool_wdata.head.first_psn = iss_head.first_psn;
+      pool_wdata.last_psn       = iss_head.last_psn;
+      pool_wdata.done           = iss_head.done;
     end
   end
 
@@ -333,28 +289,37 @@ module lyr_rtx_mem
   // Free list
   // ===========================================================================
 
+  // Retired chains are appended at the tail, so the finish stage never meets
+  // the head that an issue record in flight is about to replace. A pop of the
+  // last entry leaves the head to the next append.
   assign entry_avail = free_len != '0 || fresh != CNT_W'(ENTRIES);
-  assign alloc_next  = (free_len != '0) ? free_head : PTR_W'(fresh);
+  assign appended    = finish_go && retired_any;
+  assign truncated   = state == ST_TRUNC && chain_any;
+  assign pop_last    = free_len == CNT_W'(1) && !appended;
+  assign pop_landing = c_entry && alloc_popped && !last_c;
+  assign alloc_next  = (free_len == '0) ? PTR_W'(fresh) : (pop_landing ? link_rdata : free_head);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_head <= '0;
+      free_tail <= '0;
       free_len  <= '0;
       fresh     <= '0;
+      last_a    <= 1'b0;
+      last_c    <= 1'b0;
     end else begin
-      if (take_append || take_extend) begin
-        if (free_len != '0) free_len <= free_len - 1'b1;
-        else fresh <= fresh + 1'b1;
-      end
-      if (c_entry && alloc_popped) free_head <= link_rdata;
-      if (finish_go && retired_any) begin
-        free_head <= row_q.head;
-        free_len  <= free_len + retired_cnt;
-      end
-      if (state == ST_TRUNC && chain_any) begin
-        free_head <= chain_start;
-        free_len  <= free_len + chain_count;
-      end
+      last_a <= pop_read && pop_last;
+      last_c <= last_a;
+      free_len <= free_len - CNT_W'(pop_read) + (appended ? retired_cnt : '0)
+          + (truncated ? chain_count : '0);
+      if ((take_append || take_extend) && free_len == '0) fresh <= fresh + 1'b1;
+
+      if (appended && free_len == '0) free_head <= row_q.head;
+      else if (truncated && free_len == '0) free_head <= chain_start;
+      else if (pop_landing) free_head <= link_rdata;
+
+      if (appended) free_tail <= chain_last;
+      if (truncated) free_tail <= row_q.tail;
     end
   end
 
@@ -401,9 +366,16 @@ module lyr_rtx_mem
   ))
   else $error("lyr_rtx_mem: two link writes in one cycle");
 
+  logic pop_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pop_a <= 1'b0;
+    else pop_a <= pop_read;
+  end
+
   a_free_list_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (take_append || take_extend) |-> !c_entry && !finish_go && !fin_valid)
+      pop_read |-> !pop_a && !truncated && !(appended && c_entry))
   else $error("lyr_rtx_mem: free-list pop meets another free-list update");
 `endif
 

@@ -54,9 +54,15 @@ module lyr_rtx_pick
     input  logic       ack_cancel,
 
     // records in flight
+    input logic               a_valid,
+    input logic   [QPN_W-1:0] a_qpn,
+    input logic               a_entry,
+    input logic               a_bound,
+    input logic               b1_valid,
+    input logic   [QPN_W-1:0] b1_qpn,
     input logic               c_valid,
     input logic   [QPN_W-1:0] c_qpn,
-    input logic               c_entry,
+    input logic               c_extend,
     input logic               c_bound,
     input logic               b_valid,
     input logic   [QPN_W-1:0] b_qpn,
@@ -67,6 +73,8 @@ module lyr_rtx_pick
     input logic               walk_skip,
     input logic               walk_more,
     input logic               walk_deciding,
+    input logic               walk_loading,
+    input logic               early_sent,
     input logic               implied_set,
     input logic               c_write,
     input job_e               c_job,
@@ -131,7 +139,8 @@ module lyr_rtx_pick
   // Record choice
   // ===========================================================================
 
-  assign pipe_empty = !c_valid && !b_valid && state == ST_IDLE && !fin_valid;
+  assign pipe_empty = !a_valid && !c_valid && !b_valid && !b1_valid && state == ST_IDLE
+      && !fin_valid;
 
   // A record that runs alone stops every pick until the pipeline is empty.
   assign pick_enable = ready_en && !(solo && !pipe_empty);
@@ -258,27 +267,31 @@ module lyr_rtx_pick
   // ===========================================================================
 
   // stages whose record may still write the row after a new record reads it
-  localparam logic [3:0] FLIGHT_ROW_READ = 4'b1100;
+  localparam int FLIGHTS = 6;
+  localparam logic [FLIGHTS-1:0] FLIGHT_ROW_READ = 6'b111100;
 
-  logic     [      3:0] flight_valid;
-  logic     [      3:0] iss_match;
-  logic     [      3:0] ack_match;
-  logic     [      3:0] pick_match;
-  logic     [QPN_W-1:0] flight_qpn   [4];
-  ack_rec_t             source;
-  logic                 iss_clash;
-  logic                 ack_clash;
-  logic                 back_quiet;
-  logic                 pick_nak;
+  logic     [FLIGHTS-1:0] flight_valid;
+  logic     [FLIGHTS-1:0] iss_match;
+  logic     [FLIGHTS-1:0] ack_match;
+  logic     [FLIGHTS-1:0] pick_match;
+  logic     [  QPN_W-1:0] flight_qpn   [FLIGHTS];
+  ack_rec_t               source;
+  logic                   iss_clash;
+  logic                   ack_clash;
+  logic                   back_quiet;
+  logic                   pick_nak;
+  logic     [        2:0] bound_count;
 
-  // records in flight in C, B, W and F
-  assign flight_valid  = {c_valid, b_valid, state != ST_IDLE, fin_valid};
+  // records in flight in A, C, the two slots of B, W and F
+  assign flight_valid  = {a_valid, c_valid, b_valid, b1_valid, state != ST_IDLE, fin_valid};
   assign flight_qpn[0] = fin_key;
   assign flight_qpn[1] = row_key;
-  assign flight_qpn[2] = b_qpn;
-  assign flight_qpn[3] = c_qpn;
+  assign flight_qpn[2] = b1_qpn;
+  assign flight_qpn[3] = b_qpn;
+  assign flight_qpn[4] = c_qpn;
+  assign flight_qpn[5] = a_qpn;
 
-  for (genvar i = 0; i < 4; i++) begin : g_flight
+  for (genvar i = 0; i < FLIGHTS; i++) begin : g_flight
     assign iss_match[i]  = flight_valid[i] && flight_qpn[i] == iss_head.qpn;
     assign ack_match[i]  = flight_valid[i] && flight_qpn[i] == ack_next.qpn;
     assign pick_match[i] = flight_valid[i] && flight_qpn[i] == pick_qpn;
@@ -288,18 +301,22 @@ module lyr_rtx_pick
   // cannot meet the walk's reads or the finish stage. The test uses registers
   // only, so the walk's stop decision stays off the pick path.
   assign iss_clash = iss_match != '0;
-  assign back_quiet = !(state == ST_DECIDE && !walk_skip) && !walk_more && !walk_deciding
-      && !fin_valid;
-  assign iss_free = back_quiet && !c_entry && !iss_clash;
+  assign back_quiet = !(state == ST_DECIDE && !walk_skip && !early_sent) && !walk_more
+      && !walk_loading && !walk_deciding;
+  assign iss_free = back_quiet && !a_entry && !c_extend && !iss_clash;
 
   // An ACK record may follow one of its QP that is in the walk or finish
   // stage, because the finish stage forwards its row to the younger record.
+  // No record waits ahead of the bound stage, so an ACK record is picked only
+  // while at most one other is on its way there or in it, for the two slots.
   assign ack_clash = (ack_match & FLIGHT_ROW_READ) != '0;
-  assign ack_free_lane = !b_valid && !c_bound && !ack_clash;
+  assign bound_count = 3'(a_bound) + 3'(c_bound) + 3'(b_valid) + 3'(b1_valid);
+  assign ack_free_lane = bound_count <= 3'd1 && !ack_clash;
 
   // record fields
   assign pick_nak = take_ack && !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
   assign source = take_ack ? ack_next : ack_head;
+
 
   always_comb begin
     pick_rec = '0;
@@ -311,9 +328,8 @@ module lyr_rtx_pick
     pick_rec.psn = source.psn;
     pick_rec.syndrome = source.syndrome;
     pick_rec.idx = err_head.wqe_idx;
-    pick_rec.psn_plus = (take_rec || pick_nak) ? source.psn
-        : ((take_append || take_extend || take_live) ? iss_head.last_psn : source.psn) + 1'b1;
-    pick_rec.walk_psn = (take_rec || pick_nak) ? source.psn - 1'b1 : source.psn;
+    pick_rec.psn_plus = (take_append || take_extend || take_live) ? iss_head.last_psn : source.psn;
+    pick_rec.walk_psn = source.psn;
     if (pick_nak) begin
       if (source.syndrome[7:5] == 3'b001) pick_rec.kind = REC_RNR;
       else if (source.syndrome[4:0] == 5'd0) pick_rec.kind = REC_SEQ;
@@ -349,7 +365,7 @@ module lyr_rtx_pick
   // one record per QP in the pipeline, so no row read misses a write
   a_row_interlock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_row |-> (pick_match & (take_ack ? FLIGHT_ROW_READ : 4'b1111)) == '0)
+      take_row |-> (pick_match & (take_ack ? FLIGHT_ROW_READ : '1)) == '0)
   else $error("lyr_rtx_pick: QP %0d picked with a record of it in the pipeline", pick_qpn);
 
   a_alone :

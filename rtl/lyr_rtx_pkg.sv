@@ -111,4 +111,25 @@ package lyr_rtx_pkg;
     logic [PSN_W-1:0]  walk_psn;   // newest PSN the record acknowledges
   } record_t;
 
+  // ===========================================================================
+  // PSN arithmetic
+  // ===========================================================================
+
+  localparam int PSN_LOW_W = PSN_W / 2;
+  localparam int PSN_HIGH_W = PSN_W - PSN_LOW_W;
+
+  // A PSN subtract is split in two halves, with the upper half formed for
+  // both carries, because synthesis maps a 24-bit subtract to a ripple chain
+  // that takes most of the cycle.
+  function automatic logic [PSN_W-1:0] psn_minus(input logic [PSN_W-1:0] a,
+                                                 input logic [PSN_W-1:0] b, input logic borrow);
+    logic [PSN_LOW_W:0] low;
+    logic [PSN_HIGH_W-1:0] high_carry;
+    logic [PSN_HIGH_W-1:0] high_plain;
+    low = {1'b0, a[PSN_LOW_W-1:0]} + {1'b0, ~b[PSN_LOW_W-1:0]} + (PSN_LOW_W + 1)'(!borrow);
+    high_plain = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W];
+    high_carry = a[PSN_W-1:PSN_LOW_W] + ~b[PSN_W-1:PSN_LOW_W] + 1'b1;
+    return {low[PSN_LOW_W] ? high_carry : high_plain, low[PSN_LOW_W-1:0]};
+  endfunction
+
 endpackage

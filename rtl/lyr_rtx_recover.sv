@@ -79,6 +79,7 @@ module lyr_rtx_recover
   } rewind_t;
 
   logic    [PTR_W-1:0] head_next;
+  logic                head_wait;
   logic                head_load;
   logic    [PSN_W-1:0] head_ofs;
   logic    [PSN_W-1:0] head_last_plus;
@@ -105,11 +106,13 @@ module lyr_rtx_recover
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_wait   <= 1'b0;
       head_load   <= 1'b0;
       head_ofs_ok <= 1'b0;
       ctx_sent    <= 1'b0;
     end else begin
-      head_load   <= step_head;
+      head_wait   <= step_head;
+      head_load   <= head_wait;
       head_ofs_ok <= head_load;
       if (!step_ctx) ctx_sent <= 1'b0;
       else if (qpc_req_valid && qpc_req_ready) ctx_sent <= 1'b1;
@@ -138,31 +141,33 @@ module lyr_rtx_recover
   // ===========================================================================
 
   // A payload read error names its WQE, whose first PSN goes to the error log.
-  // The list is followed from the head, one entry every two cycles.
+  // The list is followed from the head, one entry every three cycles.
 
   logic             search_wait;
+  logic             search_check;
   logic [PTR_W-1:0] search_ptr;
   logic             search_hit;
   logic             search_end;
 
-  assign search_read = step_search && !search_wait && !row_q.empty;
+  assign search_read = step_search && !search_wait && !search_check && !row_q.empty;
   assign search_addr = search_ptr;
-  assign search_hit  = search_wait && pool_rdata.head.wqe_idx == cause_idx;
-  assign search_end  = search_wait && search_ptr == row_q.tail;
+  assign search_hit  = search_check && pool_rdata.head.wqe_idx == cause_idx;
+  assign search_end  = search_check && search_ptr == row_q.tail;
   assign search_done = step_search && (row_q.empty || search_hit || search_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_wait <= 1'b0;
-      search_ptr  <= '0;
+      search_wait  <= 1'b0;
+      search_check <= 1'b0;
+      search_ptr   <= '0;
     end else if (step_head) begin
-      search_wait <= 1'b0;
-      search_ptr  <= row_q.head;
-    end else if (search_read) begin
-      search_wait <= 1'b1;
-    end else if (search_wait) begin
-      search_wait <= 1'b0;
-      search_ptr  <= link_rdata;
+      search_wait  <= 1'b0;
+      search_check <= 1'b0;
+      search_ptr   <= row_q.head;
+    end else begin
+      search_wait  <= search_read;
+      search_check <= search_wait;
+      if (search_check) search_ptr <= link_rdata;
     end
   end
 
@@ -255,7 +260,7 @@ module lyr_rtx_recover
     qpc_req_valid = 1'b0;
     qpc_req       = '0;
     qpc_req.qpn   = row_key;
-    if (step_ctx && !ctx_sent) begin
+    if (step_ctx && !ctx_sent && !head_wait && !head_load) begin
       qpc_req_valid = 1'b1;
       qpc_req.op    = QPC_READ;
     end

@@ -4,6 +4,7 @@
 
 module lyr_rtx_walk
   import lyr_pkg::*;
+  import lyr_rtx_pkg::*;
 #(
     parameter  lyr_cfg_t CFG        = LYR_CFG,
     parameter  type      entry_t    = logic,
@@ -20,8 +21,14 @@ module lyr_rtx_walk
     // record, relative to the oldest unacknowledged PSN
     output logic             can_start,
     input  logic             start,
+    output logic             can_resume,
+    input  logic             resume,
+    input  logic             early,
+    input  logic [PTR_W-1:0] early_head,
+    input  logic [PTR_W-1:0] early_tail,
     input  logic             port_free,
     output logic             more,
+    output logic             loading,
     output logic             deciding,
     input  logic             is_rsp,
     input  logic [PTR_W-1:0] list_head,
@@ -67,6 +74,13 @@ module lyr_rtx_walk
   } stage1_t;
 
   typedef struct packed {
+    logic             valid;
+    logic             early;
+    logic [PTR_W-1:0] ptr;
+    logic             tail;
+  } stage0_t;
+
+  typedef struct packed {
     logic [PTR_W-1:0] ptr;
     logic [PTR_W-1:0] next;
     logic             tail;
@@ -78,6 +92,7 @@ module lyr_rtx_walk
   } stage2_t;
 
   logic                walk_on;
+  stage0_t             w0;
   stage1_t             w1;
   logic                w2_valid;
   stage2_t             w2;
@@ -153,18 +168,29 @@ module lyr_rtx_walk
   logic [CMPL_CNT_W:0] cmpl_load;
   logic                room;
   logic                next_ready;
+  logic                cmpl_free;
 
-  // a read is issued only while every entry in flight has a completion slot
-  assign cmpl_load  = (CMPL_CNT_W + 1)'(cmpl_count) + (CMPL_CNT_W + 1)'(w1.valid)
-      + (CMPL_CNT_W + 1)'(w2_valid);
+  // A read is issued only while every entry in flight has a completion slot.
+  // Reads take two cycles, one in the RAM's command register and one in the
+  // macro, so the entries of a list are read every other cycle.
+  assign cmpl_load  = (CMPL_CNT_W + 1)'(cmpl_count) + (CMPL_CNT_W + 1)'(w0.valid)
+      + (CMPL_CNT_W + 1)'(w1.valid) + (CMPL_CNT_W + 1)'(w2_valid);
   assign room = cmpl_load < (CMPL_CNT_W + 1)'(CMPL_DEPTH);
   assign next_ready = w1.valid && !w1.tail;
-  assign can_start = !busy && cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
+  assign cmpl_free = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
+  assign can_start = !busy && cmpl_free;
+
+  // The head entry of the record that enters the walk stage is read as it
+  // enters, and the walk takes that read over if it goes ahead.
+  assign can_resume = w0.valid && w0.early && !walk_on && !w1.valid && !w2_valid && cmpl_free;
 
   always_comb begin
     read      = 1'b0;
     read_addr = pend_ptr;
-    if (start) begin
+    if (early) begin
+      read      = 1'b1;
+      read_addr = early_head;
+    end else if (start) begin
       read      = 1'b1;
       read_addr = list_head;
     end else if (walk_on && !stop && room && port_free && (next_ready || pend_valid)) begin
@@ -176,16 +202,22 @@ module lyr_rtx_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_on    <= 1'b0;
+      w0         <= '0;
       w1         <= '0;
       pend_valid <= 1'b0;
       pend_ptr   <= '0;
     end else begin
-      if (start) walk_on <= 1'b1;
+      if (start || resume) walk_on <= 1'b1;
       else if (stop) walk_on <= 1'b0;
 
-      w1.valid <= read;
-      w1.ptr   <= read_addr;
-      w1.tail  <= read_addr == list_tail;
+      w0.valid <= read;
+      w0.early <= early;
+      w0.ptr   <= read_addr;
+      w0.tail  <= read_addr == (early ? early_tail : list_tail);
+
+      w1.valid <= w0.valid && (walk_on && !stop || resume);
+      w1.ptr   <= w0.ptr;
+      w1.tail  <= w0.tail;
 
       // the next pointer waits here while the completion queue has no room
       if (stop) begin
@@ -216,8 +248,8 @@ module lyr_rtx_walk
       w2.tail          <= w1.tail;
       w2.head          <= pool_rdata.head;
       w2.done          <= pool_rdata.done;
-      w2.rel_last      <= pool_rdata.last_psn - una;
-      w2.rel_last_plus <= pool_rdata.last_psn - una_minus_one;
+      w2.rel_last      <= psn_minus(pool_rdata.last_psn, una, 1'b0);
+      w2.rel_last_plus <= psn_minus(pool_rdata.last_psn, una_minus_one, 1'b0);
       w2.last_plus     <= pool_rdata.last_psn + 1'b1;
     end
   end
@@ -236,7 +268,7 @@ module lyr_rtx_walk
       chain_last  <= '0;
       new_head    <= '0;
       new_empty   <= 1'b0;
-    end else if (start) begin
+    end else if (start || resume) begin
       rel_una     <= '0;
       una_new     <= una;
       retired_any <= 1'b0;
@@ -256,10 +288,11 @@ module lyr_rtx_walk
     end
   end
 
-  assign busy = walk_on || w1.valid || w2_valid;
+  assign busy = walk_on || w0.valid || w1.valid || w2_valid;
 
   // from registers only, for the issue pick
   assign more = walk_on && (next_ready || pend_valid);
+  assign loading = w1.valid;
   assign deciding = w2_valid;
 
   // ===========================================================================
@@ -270,6 +303,14 @@ module lyr_rtx_walk
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> can_start && port_free && !pend_valid)
   else $error("lyr_rtx_walk: walk started with reads in flight");
+
+  a_resume_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) resume |-> can_resume && !start && !early)
+  else $error("lyr_rtx_walk: early read taken over with another read");
+
+  a_early_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) early |-> !start && (!walk_on || stop))
+  else $error("lyr_rtx_walk: early read issued during a walk");
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1544,7 +1544,7 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_rates(dut):
-    """Issue records at one per two cycles, and one retirement per cycle in a walk."""
+    """Issue records at one per two cycles, and one retirement every two cycles in a walk."""
     bench = Bench(dut, 27)
     await bench.start()
     requesters = [Requester(bench, qpn, 0, 0) for qpn in range(16)]
@@ -1572,7 +1572,7 @@ async def test_rates(dut):
     per_ack = (span - 16 * 16) / 16
     dut._log.info("256 retirements by 16 ACKs in %d cycles, %.1f cycles of overhead per ACK",
                   span, per_ack)
-    assert span <= 16 * (16 + 8), f"retirement took {span} cycles"
+    assert span <= 16 * (2 * 16 + 8), f"retirement took {span} cycles"
     check_all_completed(bench, requesters)
 
 
@@ -2556,7 +2556,8 @@ async def test_back_to_back_alternating(dut):
     start = len(bench.ack_entries)
     forwards = []
     bench.on_cycle = lambda: forwards.append(bench.cycle) if (
-        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)) else None
+        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)
+        or int(probe(dut, "b_forward").value)) else None
     for index in range(8):
         for qpn in (7, 8):
             bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
@@ -2565,7 +2566,7 @@ async def test_back_to_back_alternating(dut):
     gaps = check_entry_rate(bench, start)
     dut._log.info("two QPs: ACK records entered the walk stage %s cycles apart", gaps)
     assert max(gaps) <= WALK_CYCLES, f"two QPs in turn took {gaps}"
-    assert forwards, "no row forwarded into the row stage"
+    assert forwards, "no row forwarded to a younger record"
 
     start = len(bench.ack_entries)
     for requester in requesters:
@@ -2701,14 +2702,14 @@ async def test_nak_behind_finish_wait(dut):
     await bench.drain(2000)
     set_live_psn(bench, 10, naked.psn)
 
-    # The Read request arrives as the ACK record enters the walk, so its gate message
-    # keeps the ACK record in the finish stage in the cycle after the walk stops.
+    # The Read request arrives as the ACK record reaches the row stage, so its gate
+    # message keeps the ACK record in the finish stage in the cycle after the walk stops.
     bench.ack.queue.append({"qpn": 6, "psn": 500})
     bench.ack.queue.append({"qpn": 10, "psn": 902, "syndrome": SYN_NAK_SEQ})
     finish_waits = 0
     for _ in range(400):
         await bench.run(1)
-        if int(probe(dut, "enter_ack").value) and not reader.wqes:
+        if int(dut.c_bound.value) and not reader.wqes:
             reader.message(WQE_READ, 1)
         if int(dut.fin_valid.value) and not int(dut.finish_go.value) and int(dut.b_valid.value):
             finish_waits += 1
