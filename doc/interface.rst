@@ -792,7 +792,35 @@ not reported.
 The payload DMA never waits to report a failed packet, whatever recovery is under way. The retransmit unit
 keeps one pending report per QP and moves the pending QPs to error one at a time, in round-robin order of QP
 number, so the order of error moves across QPs is free. A report for a QP that already has one pending is
-dropped, and the error move takes the first report's WQE as the cause.
+dropped, and the error move takes the pending report's WQE as the cause.
+
+A QP command WRITE of the QP, and a MODIFY of it to RESET, discard its pending report, because the command
+starts the QP afresh. The QP is not moved to error for the discarded report, and a report that follows the
+command is taken as new, with its own WQE as the cause. A report is discarded when it reached the
+retransmit unit before QP_CMD was written, and kept when it reached the unit after QP_CMD_STATUS.busy
+cleared. For a report that arrives while the command is busy, either outcome is correct. The payload DMA
+reports a failed packet in packet order, once the packets granted ahead of it have passed the payload DMA,
+and a report reaches the unit in the cycle after it is offered. The exception is a report whose
+error move has already started when the command reaches the retransmit unit. Its move goes ahead after the
+command, so the QP ends in error with that report's WQE as the cause. A QP that a MODIFY to ERROR or RESET
+has already taken out of RTS is never moved to error by a pending report, which is dropped when its turn
+comes.
+
+A pending report waits for its error move while any of the following holds:
+
+- The retransmit unit works on another recovery. It holds one QP at a time, for a NAK or implied sequence
+  error, an ACK timeout, a MODIFY to ERROR or RESET, or another QP's error move. An error move holds the
+  unit for its hold acknowledgement, at least 15 cycles of steps, and two cycles for each tracked message
+  of the QP ahead of the cause WQE.
+- A MODIFY to ERROR or RESET of any QP waits for the unit, because it goes ahead of pending reports.
+- Pending reports of other QPs come first in round-robin order. The first pick after reset is the lowest
+  pending QP number.
+- A NAK recovery that holds the unit waits while a completion waits for a full CQ.
+
+A test can therefore keep the report of QP q pending across a MODIFY to RESET, a WRITE and a new failed
+packet of q by failing payload reads of many QPs numbered below q at the same time as q's first failure.
+The MODIFY to RESET of q is then taken at the next free turn of the unit, ahead of the other QPs' moves,
+and q's second report is moved after them.
 
 10. Recovery
 ============
