@@ -16,6 +16,11 @@ module lyr_rtx_errors
     input  rd_err_t rd_err,
     output logic    rd_err_ready,
 
+    // context write or reset of a QP, and the head's error move started
+    input logic             discard_valid,
+    input logic [QPN_W-1:0] discard_qpn,
+    input logic             head_locked,
+
     output logic    err_head_valid,
     output rd_err_t err_head,
     input  logic    err_pop,
@@ -43,6 +48,13 @@ module lyr_rtx_errors
   logic                  in_new;
   logic                  in_pending;
   logic    [COUNT_W-1:0] pending_count;
+  logic                  drop_valid;
+  logic    [  QPN_W-1:0] drop_qpn;
+  logic                  drop_hit;
+  logic                  drop_now;
+  logic                  pick_drop;
+  logic    [ NUM_QP-1:0] pending_drop;
+  logic    [ NUM_QP-1:0] request_drop;
 
   assign rd_err_ready = ready_en;
 
@@ -59,7 +71,7 @@ module lyr_rtx_errors
       if (rd_err_valid && rd_err_ready) begin
         in_err     <= rd_err;
         in_pending <= pending[rd_err.qpn] && !(err_pop && pick_qpn == rd_err.qpn)
-            || in_new && in_err.qpn == rd_err.qpn;
+            && !(drop_now && drop_qpn == rd_err.qpn) || in_new && in_err.qpn == rd_err.qpn;
       end
     end
   end
@@ -67,7 +79,40 @@ module lyr_rtx_errors
   // A QP is halted in the payload DMA after its first failed packet, so a
   // second report of a pending QP comes only after a context write. The
   // first report is kept, as the error move acts on it.
-  assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn);
+  assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn
+      || drop_now && drop_qpn == in_err.qpn);
+
+  // ===========================================================================
+  // Discard
+  // ===========================================================================
+
+  // A context write or a reset starts the QP afresh, so its pending report is
+  // dropped a cycle after the command reaches the unit. Reports taken from
+  // that cycle on are kept. The head is kept once its error move has started,
+  // because the move then runs to its release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid <= 1'b0;
+      drop_qpn   <= '0;
+      drop_hit   <= 1'b0;
+    end else begin
+      drop_valid <= discard_valid;
+      if (discard_valid) begin
+        drop_qpn <= discard_qpn;
+        drop_hit <= pending[discard_qpn] && !(err_pop && pick_qpn == discard_qpn)
+            && !(drop_now && drop_qpn == discard_qpn) || in_new && in_err.qpn == discard_qpn;
+      end
+    end
+  end
+
+  assign drop_now = drop_valid && !(head_locked && pick_valid && pick_qpn == drop_qpn);
+  assign pick_drop = drop_now && pick_valid && pick_qpn == drop_qpn;
+  assign pending_drop = NUM_QP'(drop_now) << drop_qpn;
+
+  // The picker's request is masked from registers only, to keep the hold
+  // start off its path. A locked head is masked too, which is harmless
+  // because the picker holds its current pick.
+  assign request_drop = NUM_QP'(drop_valid) << drop_qpn;
 
   // ===========================================================================
   // Pending bits
@@ -81,8 +126,9 @@ module lyr_rtx_errors
       pending       <= '0;
       pending_count <= '0;
     end else begin
-      pending       <= (pending & ~pending_clear) | pending_set;
-      pending_count <= pending_count + COUNT_W'(in_new) - COUNT_W'(err_pop);
+      pending       <= (pending & ~pending_clear & ~pending_drop) | pending_set;
+      pending_count <= pending_count + COUNT_W'(in_new) - COUNT_W'(err_pop)
+          - COUNT_W'(drop_now && drop_hit);
     end
   end
 
@@ -106,12 +152,12 @@ module lyr_rtx_errors
   ) u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
-      .request       (pending),
+      .request       (pending & ~request_drop),
       .pick_valid    (pick_valid),
       .pick_idx      (pick_qpn),
       .pick_group_hot(pick_group_unused),
       .pick_low_hot  (pick_low_unused),
-      .pick_taken    (err_pop)
+      .pick_taken    (err_pop || pick_drop)
   );
 
   lyr_ram_1r1w #(
@@ -128,7 +174,7 @@ module lyr_rtx_errors
   );
 
   // one read per picked QP
-  assign index_re = pick_valid && !head_loaded && !index_read;
+  assign index_re = pick_valid && !head_loaded && !index_read && !pick_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +183,7 @@ module lyr_rtx_errors
       head_idx    <= '0;
     end else begin
       index_read <= index_re;
-      if (err_pop) head_loaded <= 1'b0;
+      if (err_pop || pick_drop) head_loaded <= 1'b0;
       else if (index_read) head_loaded <= 1'b1;
       if (index_read) head_idx <= index_rdata;
     end
@@ -163,6 +209,10 @@ module lyr_rtx_errors
   a_in_pending :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_pending == pending[in_err.qpn])
   else $error("lyr_rtx_errors: early pending lookup of QP %0d is stale", in_err.qpn);
+
+  a_drop_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_drop |-> !head_locked && !err_pop)
+  else $error("lyr_rtx_errors: report of QP %0d discarded after its error move started", pick_qpn);
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_count == COUNT_W'($countones(

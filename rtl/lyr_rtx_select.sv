@@ -122,6 +122,8 @@ module lyr_rtx_select
   logic                            fire_head_valid;
   logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
   logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
+  logic                            err_discard;
+  logic                            err_locked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_en <= 1'b0;
@@ -248,6 +250,9 @@ module lyr_rtx_select
       .rd_err_valid  (rd_err_valid),
       .rd_err        (rd_err),
       .rd_err_ready  (rd_err_ready),
+      .discard_valid (err_discard),
+      .discard_qpn   (rtx_cfg.qpn),
+      .head_locked   (err_locked),
       .err_head_valid(err_head_valid),
       .err_head      (err_head),
       .err_pop       (err_pop),
@@ -310,6 +315,12 @@ module lyr_rtx_select
   end
 
   assign hold_start = hold_state == HOLD_NONE && (want_cfg || want_err || want_fire || want_nak);
+
+  // A context WRITE or a MODIFY to RESET drops the QP's pending read error as
+  // it is queued, unless that error's move has taken the hold.
+  assign err_discard = rtx_cfg_valid && rtx_cfg_ready
+      && (!rtx_cfg.modify || rtx_cfg.state == QPS_RESET);
+  assign err_locked = hold_state != HOLD_NONE && rec_err || hold_start && !want_cfg && want_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

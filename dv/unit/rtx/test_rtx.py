@@ -643,6 +643,7 @@ class Bench:
         self.timer_cmds = []        # (qpn, op, code)
         self.timers = {}            # qpn -> (op, code) of the armed deadline
         self.ack_entries = []       # (cycle, qpn) of every ACK record entering the walk stage
+        self.discards = []          # read errors a context write or reset drops in the next cycle
 
     async def start(self):
         dut = self.dut
@@ -684,6 +685,7 @@ class Bench:
             channel.current = None
         for queue in self.accepted.values():
             queue.clear()
+        self.discards = []
         self.qpc_reads.clear()
         self.hold_pending = []
         self.held.clear()
@@ -731,6 +733,8 @@ class Bench:
             "flush_rec": self.flush_recs.sample(),
         }
         picks = {name: int(getattr(dut, name).value) for name in PICKS}
+        picks["err_locked"] = int(dut.u_select.err_locked.value)
+        picks["err_pick"] = int(dut.u_select.u_errors.pick_qpn.value)
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
@@ -853,8 +857,18 @@ class Bench:
         if picks["take_rec"]:
             self.recovery_taken(picks)
 
+        # A context write or reset drops the QP's pending read error in the next
+        # cycle, unless that error's move has started.
+        for record in self.discards:
+            if not (picks["err_locked"] and picks["err_pick"] == record["qpn"]):
+                self.accepted["rd_err"].remove(record)
+        self.discards = []
+        if taken["cfg"] and (not taken["cfg"]["modify"] or taken["cfg"]["state"] == QPS_RESET):
+            self.discards = [r for r in self.accepted["rd_err"] if r["qpn"] == taken["cfg"]["qpn"]]
+
         # a second read error of a QP with one pending is dropped
-        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] for r in self.accepted["rd_err"]):
+        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] and r not in self.discards
+                                   for r in self.accepted["rd_err"]):
             self.rd_err.current = None
             taken["rd_err"] = None
         for name in ("cfg", "iss", "ack", "rd_err", "fire"):
@@ -904,7 +918,8 @@ class Bench:
         elif picks["rec_err"]:
             # the order of error moves across QPs is free, so follow the design's choice
             held = int(self.dut.u_select.hold_qpn.value)
-            record = next(r for r in self.accepted["rd_err"] if r["qpn"] == held)
+            record = next((r for r in self.accepted["rd_err"] if r["qpn"] == held), None)
+            assert record, f"cycle {self.cycle}: error move of QP {held} with no read error pending"
             self.accepted["rd_err"].remove(record)
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
         elif picks["rec_fire"]:
