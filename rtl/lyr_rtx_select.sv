@@ -15,7 +15,8 @@ module lyr_rtx_select
     parameter int  ISS_DEPTH   = 8,
     parameter int  ACK_DEPTH   = 8,
     parameter int  CFG_DEPTH   = 2,
-    parameter int  FIRE_DEPTH  = 2
+    parameter int  FIRE_DEPTH  = 2,
+    parameter int  TURN_PICKS  = 4
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -349,6 +350,11 @@ module lyr_rtx_select
   // source stays at the head of its queue until its QP is held. Nothing from
   // the ACK queue is picked while a completion waits on a full CQ.
 
+  // A job that runs alone lets at most TURN_PICKS issue records pass it, then
+  // takes its turn: issue records stop until the pipeline drains and the job
+  // is taken. The drain needs nothing from the segmenter, so the issue queue
+  // may back up meanwhile.
+
   logic take_iss;
   logic take_entry;
   logic iss_read;
@@ -365,6 +371,12 @@ module lyr_rtx_select
   logic lone;
   logic ack_order_ok;
   logic iss_row;
+  logic job_wait;
+  logic turn;
+
+  localparam int TURN_W = $clog2(TURN_PICKS + 1);
+
+  logic [TURN_W-1:0] turn_picks;
 
   assign iss_read = iss_head.kind == ISS_READ
       || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ);
@@ -376,11 +388,22 @@ module lyr_rtx_select
   assign fire_wait = fire_head_valid && !fire_ack;
   assign flush_wait = flush_rec_valid && cmpl_room;
 
+  // turn of a waiting job
+  assign job_wait = rec_wait || fire_wait || flush_wait;
+  assign turn = job_wait && turn_picks == TURN_W'(TURN_PICKS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_picks <= '0;
+    else if (take_rec || take_fire || take_flush) turn_picks <= '0;
+    else if (job_wait && take_iss) turn_picks <= turn_picks + 1'b1;
+  end
+
   assign take_cfg = pick && room && cfg_wait && pipe_empty;
-  assign take_other = pick && room && !cfg_wait && iss_head_valid && iss_head.kind == ISS_HOLD_ACK;
+  assign take_other = pick && room && !cfg_wait && !turn && iss_head_valid
+      && iss_head.kind == ISS_HOLD_ACK;
   // an issue record that takes a row and a tracking entry
-  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
-      && iss_free;
+  assign iss_row = !cfg_wait && !turn && iss_head_valid && iss_head.kind != ISS_HOLD_ACK
+      && !iss_blocked && iss_free;
   assign take_entry = pick && room && iss_row;
   assign take_append = take_entry && iss_head.kind == ISS_MESSAGE;
   assign take_extend = take_entry && iss_read;
@@ -513,6 +536,39 @@ module lyr_rtx_select
       take_cfg ? cfg_head.qpn : take_entry ? iss_head.qpn : take_rec ? hold_qpn
       : take_fire ? fire_head.qpn : take_flush ? flush_rec_qpn : ack_next.qpn))
   else $error("lyr_rtx_select: row read for QP %0d names another QP", pick_qpn);
+
+  // Issue records picked while a job that runs alone waits for its turn,
+  // counted since the last such job was taken.
+  int unsigned passed_picks;
+  int unsigned job_wait_cycles;
+  int unsigned job_wait_longest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_picks     <= 0;
+      job_wait_cycles  <= 0;
+      job_wait_longest <= 0;
+    end else begin
+      if (take_rec || take_fire || take_flush) passed_picks <= 0;
+      else if ((rec_wait || fire_wait || flush_wait) && (take_other || take_entry))
+        passed_picks <= passed_picks + 1;
+
+      // a held job stays waiting until its release, with the pick stage shut
+      if (!(rec_wait || fire_wait || flush_wait) || take_rec || take_fire || take_flush)
+        job_wait_cycles <= 0;
+      else if (pick || job_wait_cycles != 0) job_wait_cycles <= job_wait_cycles + 1;
+      if (job_wait_cycles > job_wait_longest) job_wait_longest <= job_wait_cycles;
+    end
+  end
+
+  a_job_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_picks <= TURN_PICKS)
+  else $error("lyr_rtx_select: %0d issue records picked ahead of a waiting job", passed_picks);
+
+  a_turn_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn |-> !take_other && !take_entry && !take_ack && !take_junk)
+  else $error("lyr_rtx_select: record picked during a job's turn");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
