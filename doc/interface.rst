@@ -1014,17 +1014,26 @@ one's row as it is written, and starts 5 cycles after it. A record that acknowle
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
 an RNR expiry or a flush record waits for the unit.
 
+A recovery job, an RNR expiry and a flush record each run alone, and are taken only once the record pipeline
+is empty. While one of them waits, at most four issue records are picked ahead of it. After the fourth, no
+issue record is picked until the pipeline has drained and the job has been taken, so a job that waits only
+for issue records is taken within 8 cycles. Issue records are picked again once the job has left the
+pipeline. Meanwhile the issue queue can fill and the segmenter waits for it. This cannot block the job, because
+draining the pipeline needs nothing from the segmenter, and a recovery job is only ever waiting once its
+QP's HOLD_ACK has been applied. Recovery jobs go before RNR expiries, and RNR expiries before flush records.
+
 A NAK whose check passes stays at the head of the queue until its recovery ends, and holds the ACK path for
 its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recovery steps, its retirement walk,
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 950 cycles. The count leaves out cycles in
-which the segmenter's outputs or the completion path are stalled, a completion is offered by the retransmit
-unit, the unit waits on the QP context store or the prefetch unit, a flush record is offered, or the unit
-searches a QP's list for the WQE of a payload read error (two cycles for each entry ahead of that WQE). A
-release of a hold of the retransmit unit starts the count again, because the recovery of another QP can come
-first. The top level asserts the bound, and the longest count seen in the top-level tests is 29 cycles.
+An ACK or READ_RSP record waits at the record port for at most 958 cycles, whatever the traffic. The count
+leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
+offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
+offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
+error (two cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
+count again, because the recovery of another QP can come first. The top level asserts the bound, and the
+retransmit unit asserts that no more than four issue records pass a waiting job.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
@@ -1045,13 +1054,16 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 | issue records ahead of the HOLD_ACK in the issue queue (7, two cycles    | 15     |
 | each) and the held bit                                                   |        |
 +--------------------------------------------------------------------------+--------+
+| issue records of other QPs picked ahead of the waiting recovery job (4,  | 8      |
+| two cycles each)                                                         |        |
++--------------------------------------------------------------------------+--------+
 | recovery job in P, C, B and DECIDE                                       | 4      |
 +--------------------------------------------------------------------------+--------+
 | walk over 16 entries that complete nothing (n + 3)                       | 19     |
 +--------------------------------------------------------------------------+--------+
 | FINISH, HEAD, CTX, TRUNC, APPLY and RELEASE                              | 8      |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 950    |
+| total                                                                    | 958    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509

@@ -836,24 +836,28 @@ module lyr_rnic_tx
   // ACK path bound. An ACK or READ_RSP record waits at the record port for at
   // most the bound, counting neither the cycles named above nor those in which
   // the retransmit unit waits on the QP context store or the prefetch unit,
-  // takes a flush record, hands out a completion or searches a QP's list for
-  // the WQE of a read error. A release of its hold starts the count again,
-  // because a recovery of another QP may come first. The longest case is a NAK
-  // at the head of the ACK queue that waits for its hold and its recovery.
-  localparam int ACK_PATH_BOUND = 950;
+  // takes a flush record, has an RNR expiry waiting, hands out a completion or
+  // searches a QP's list for the WQE of a read error. A release of its hold
+  // starts the count again, because a recovery of another QP may come first.
+  // The longest case is a NAK at the head of the ACK queue that waits for its
+  // hold, four issue records and its recovery.
+  localparam int ACK_PATH_BOUND = 958;
 
   logic        rtx_qpc_read;
   logic        rtx_search;
+  logic        rtx_rnr_expiry;
   logic        ack_wait;
   logic        ack_excused;
   int unsigned ack_wait_cycles;
 
   // the search takes two cycles per entry ahead of the failed WQE
   assign rtx_search = u_rtx.u_recover.step_search;
+  assign rtx_rnr_expiry = u_rtx.u_select.fire_wait;
 
   assign ack_wait = ack_valid && !ack_ready;
   assign ack_excused = pipe_stall || cq_stall || (qpc_req_valid[2] && !qpc_req_ready[2])
-      || rtx_qpc_read || (flush_valid && !flush_ready) || flush_rec_valid || cmpl_valid || rtx_search;
+      || rtx_qpc_read || (flush_valid && !flush_ready) || flush_rec_valid || cmpl_valid || rtx_search
+      || rtx_rnr_expiry;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
