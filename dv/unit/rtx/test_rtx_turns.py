@@ -245,3 +245,29 @@ async def test_read_error_after_write(dut):
 
     await pending_error_then(bench, struck, write, acknowledged=True)
     assert bench.got.get(struck.qpn, 0) == 2
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_read_error_write_after_move_started(dut):
+    """A context write that arrives after the read error's move has asked for its hold keeps the
+    report, so the QP ends in error with that report's WQE as the cause."""
+    bench = Bench(dut, 75)
+    await bench.start()
+    struck = Requester(bench, 43, 4, 8200)
+    struck.configure()
+    await bench.run(5)
+    struck.message(WQE_SEND, 1)
+    await bench.run(30)
+    set_live_psn(bench, struck.qpn, struck.psn)
+    first_idx = struck.wqe_idx - 1
+    first_psn = psn_add(struck.psn, -1)
+
+    bench.hold_delay = (200, 200)
+    bench.rd_err.queue.append({"qpn": struck.qpn, "wqe_idx": first_idx})
+    started = await bench.run(40, stop=lambda: struck.qpn in bench.held)
+    assert started, "error move did not ask for its hold"
+    struck.configure()
+    await bench.drain(3000)
+    moved = [e for e in bench.err_events if e[0] == struck.qpn]
+    assert moved == [(struck.qpn, CST_LOCAL_ACCESS, first_psn)], f"error moves {moved}"
+    assert bench.err_events == bench.model.errors
