@@ -76,9 +76,10 @@ module lyr_rtx_errors
     end
   end
 
-  // A QP is halted in the payload DMA after its first failed packet, so a
-  // second report of a pending QP comes only after a context write. The
-  // first report is kept, as the error move acts on it.
+  // A QP is halted in the payload DMA after its first failed packet, and a
+  // context write drops its pending report, so a second report of a pending
+  // QP belongs to the same run of the QP. The first report is kept, as the
+  // error move acts on it.
   assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn
       || drop_now && drop_qpn == in_err.qpn);
 
@@ -210,9 +211,15 @@ module lyr_rtx_errors
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_pending == pending[in_err.qpn])
   else $error("lyr_rtx_errors: early pending lookup of QP %0d is stale", in_err.qpn);
 
-  a_drop_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_drop |-> !head_locked && !err_pop)
-  else $error("lyr_rtx_errors: report of QP %0d discarded after its error move started", pick_qpn);
+  a_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_now && !(in_new && in_err.qpn == drop_qpn) |=> !pending[$past(drop_qpn)])
+  else $error("lyr_rtx_errors: discarded read error of QP %0d still pending", $past(drop_qpn));
+
+  a_locked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) head_locked && err_head_valid |=> err_head_valid
+      || $past(err_pop))
+  else $error("lyr_rtx_errors: head of a started error move dropped");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_count == COUNT_W'($countones(
