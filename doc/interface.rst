@@ -792,7 +792,35 @@ not reported.
 The payload DMA never waits to report a failed packet, whatever recovery is under way. The retransmit unit
 keeps one pending report per QP and moves the pending QPs to error one at a time, in round-robin order of QP
 number, so the order of error moves across QPs is free. A report for a QP that already has one pending is
-dropped, and the error move takes the first report's WQE as the cause.
+dropped, and the error move takes the pending report's WQE as the cause.
+
+A QP command WRITE of the QP, and a MODIFY of it to RESET, discard its pending report, because the command
+starts the QP afresh. The QP is not moved to error for the discarded report, and a report that follows the
+command is taken as new, with its own WQE as the cause. A report is discarded when it reached the
+retransmit unit before QP_CMD was written, and kept when it reached the unit after QP_CMD_STATUS.busy
+cleared. For a report that arrives while the command is busy, either outcome is correct. The payload DMA
+reports a failed packet in packet order, once the packets granted ahead of it have passed the payload DMA,
+and a report reaches the unit in the cycle after it is offered. The exception is a report whose
+error move has already started when the command reaches the retransmit unit. Its move goes ahead after the
+command, so the QP ends in error with that report's WQE as the cause. A QP that a MODIFY to ERROR or RESET
+has already taken out of RTS is never moved to error by a pending report, which is dropped when its turn
+comes.
+
+A pending report waits for its error move while any of the following holds:
+
+- The retransmit unit works on another recovery. It holds one QP at a time, for a NAK or implied sequence
+  error, an ACK timeout, a MODIFY to ERROR or RESET, or another QP's error move. An error move holds the
+  unit from its hold request to its release, which takes the hold acknowledgement, the QP context read and
+  write, the prefetch flush, and two cycles for each tracked message of the QP ahead of the cause WQE.
+- A MODIFY to ERROR or RESET of any QP waits for the unit, because it goes ahead of pending reports.
+- Pending reports of other QPs come first in round-robin order. The first pick after reset is the lowest
+  pending QP number.
+- A NAK recovery that holds the unit waits while a completion waits for a full CQ.
+
+A test can therefore keep the report of QP q pending across a MODIFY to RESET, a WRITE and a new failed
+packet of q by failing payload reads of many QPs numbered below q at the same time as q's first failure.
+The MODIFY to RESET of q is then taken at the next free turn of the unit, ahead of the other QPs' moves,
+and q's second report is moved after them.
 
 10. Recovery
 ============
@@ -986,17 +1014,27 @@ one's row as it is written, and starts 5 cycles after it. A record that acknowle
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
 an RNR expiry or a flush record waits for the unit.
 
+A recovery job, an RNR expiry and a flush record each run alone, and are taken only once the record pipeline
+is empty. While one of them waits, at most four issue records are picked ahead of it. After the fourth, no
+issue record is picked until the pipeline has drained and the job has been taken, so a job that waits only
+for issue records is taken within 8 cycles. Issue records are picked again once the job has left the
+pipeline. Meanwhile the issue queue can fill and the segmenter waits for it. This cannot block the job, because
+draining the pipeline needs nothing from the segmenter, and a recovery job is only ever waiting once its
+QP's HOLD_ACK has been applied. Recovery jobs go before RNR expiries, and RNR expiries before flush records.
+
 A NAK whose check passes stays at the head of the queue until its recovery ends, and holds the ACK path for
 its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recovery steps, its retirement walk,
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 950 cycles. The count leaves out cycles in
-which the segmenter's outputs or the completion path are stalled, a completion is offered by the retransmit
-unit, the unit waits on the QP context store or the prefetch unit, a flush record is offered, or the unit
-searches a QP's list for the WQE of a payload read error (two cycles for each entry ahead of that WQE). A
-release of a hold of the retransmit unit starts the count again, because the recovery of another QP can come
-first. The top level asserts the bound, and the longest count seen in the top-level tests is 29 cycles.
+An ACK or READ_RSP record waits at the record port for at most 958 cycles, whatever the traffic. The count
+leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
+offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
+offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
+error (two cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
+count again, because the recovery of another QP can come first. The top level asserts the bound, and the
+retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
+the top-level tests is 28 cycles, and the longest wait of a job at the pick stage is 7 cycles.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
@@ -1017,13 +1055,16 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 | issue records ahead of the HOLD_ACK in the issue queue (7, two cycles    | 15     |
 | each) and the held bit                                                   |        |
 +--------------------------------------------------------------------------+--------+
+| issue records of other QPs picked ahead of the waiting recovery job (4,  | 8      |
+| two cycles each)                                                         |        |
++--------------------------------------------------------------------------+--------+
 | recovery job in P, C, B and DECIDE                                       | 4      |
 +--------------------------------------------------------------------------+--------+
 | walk over 16 entries that complete nothing (n + 3)                       | 19     |
 +--------------------------------------------------------------------------+--------+
 | FINISH, HEAD, CTX, TRUNC, APPLY and RELEASE                              | 8      |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 950    |
+| total                                                                    | 958    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509
