@@ -43,6 +43,8 @@ UNITS = {
     "closer": ["rtl/lyr_icrc_closer*.sv", "rtl/lyr_crc32_d256.sv", "rtl/lyr_closer_*.sv"],
     "rtx": ["rtl/lyr_rtx*.sv"],
     "cmpl": ["rtl/lyr_cmpl_writer*.sv"],
+    "demux": ["rtl/lyr_rec_demux.sv"],
+    "axi": ["rtl/lyr_axi_master.sv"],
 }
 
 # -----------------------------------------------------------------------------
@@ -195,13 +197,13 @@ def default_test(unit):
     return "top:test_basic"
 
 
-def draw(count, seed):
+def draw(count, seed, only_unit=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     taken_text = {(row["file"], row["old"]) for row in rows}
     control = []
     data = []
-    for unit in UNITS:
+    for unit in [only_unit] if only_unit else UNITS:
         for path in unit_files(unit):
             rel = str(path.relative_to(REPO))
             for number, text in candidate_lines(path):
@@ -209,11 +211,15 @@ def draw(count, seed):
                     continue
                 key = f"{unit}\t{rel}\t{number}"
                 (control if CONTROL_WORDS.search(text.split("//")[0]) else data).append(key)
-    # Half of the whole table is control logic, so a later draw makes up the class that left.
+    # Half of the whole table is control logic, so a later draw makes up the class that left. A draw
+    # in one unit also takes at least half its own rows from control logic.
     have_control = sum(row["class"] == "control" for row in rows)
     control_count = min(count, max(0, (len(rows) + count) // 2 - have_control))
+    if only_unit:
+        control_count = min(count, max(control_count, (count + 1) // 2))
     picked = [(key, "control") for key in shuf(control, control_count, seed)] if control_count else []
-    picked += [(key, "data") for key in shuf(data, count - control_count, seed + 1)]
+    data_count = count - len(picked)
+    picked += [(key, "data") for key in shuf(data, data_count, seed + 1)] if data_count else []
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for index, (key, kind) in enumerate(picked):
         unit, rel, number = key.split("\t")
@@ -488,12 +494,13 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("--unit", choices=sorted(UNITS), help="draw only in this unit")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("-j", "--jobs", type=int, default=3)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.unit)
         return 0
     return run(args.ids, args.jobs)
 
