@@ -66,6 +66,9 @@ The directed tests and what each covers are listed in the following table. Tests
 +---------------------------------------------+-------------------------------------------------------------+
 | ``tests/test_sched::*``                     | weighted round robin shares, inline Send latency            |
 +---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_units_edge::test_read_turns``  | payload reads and WQE fetches that wait together at the     |
+|                                             | AXI master are granted in turn                              |
++---------------------------------------------+-------------------------------------------------------------+
 | ``tests/test_perf::test_throughput``        | wire throughput target                                      |
 +---------------------------------------------+-------------------------------------------------------------+
 | ``tests/test_reset::*``                     | ports in reset, block reset in mid-traffic, access in the   |
