@@ -148,6 +148,9 @@ Reads return out of order by ID and are written to their region. A packet is rel
 when all its reads have returned, so a frame never waits for the host in the middle. The aligner rotates each
 read's bytes from its host lane to its frame lane.
 
+The AXI master shares its read address channel between payload reads and WQE fetches. When both wait, they
+are served in turn, so neither client is granted twice in a row while the other waits.
+
 3.2 Header builder and closer
 -----------------------------
 
