@@ -1061,8 +1061,10 @@ The following table states the outcome wherever two requests can meet on one QP,
 +-----------------------------------------------+---------------------------------------------------+
 | packets of different QPs                      | leave in grant order                              |
 +-----------------------------------------------+---------------------------------------------------+
-| build commands and request grants             | alternate when both wait; build commands leave in |
-|                                               | the order received                                |
+| build commands and request grants             | a response packet and a request grant take turns  |
+|                                               | whenever both can be issued; build commands are   |
+|                                               | sent in the order accepted, all packets of one    |
+|                                               | before the next; bound in section 11.1            |
 +-----------------------------------------------+---------------------------------------------------+
 | issue record and ACK record of one QP         | every issue record already sent is applied before |
 |                                               | the next ACK record                               |
@@ -1079,6 +1081,75 @@ The following table states the outcome wherever two requests can meet on one QP,
 | software CI write and a completion to the     | the completion sees the CI before or after the    |
 | same CQ                                       | write; either is correct                          |
 +-----------------------------------------------+---------------------------------------------------+
+
+11.1 Request packets ahead of a response
+----------------------------------------
+
+Packets leave the frame output in the order in which the segmenter issues them. The segmenter issues at most
+one packet per cycle, either the next packet of the oldest build command or the next request grant, and the
+two take turns whenever both can be issued. Between the acceptance of a build command on the record input
+and the acceptance of the first beat of its first response packet on the frame output, the first beats of at
+most ``46 + R + C + 7M + W`` request packets are accepted. The terms are counted at the cycle of acceptance
+and are listed in the following table.
+
++------+-------------------------------------------------------------------------------------------------+
+| Term | Count                                                                                           |
++======+=================================================================================================+
+| R    | response packets of earlier build commands whose first beat has not been accepted               |
++------+-------------------------------------------------------------------------------------------------+
+| C    | earlier build commands with at least one such packet                                            |
++------+-------------------------------------------------------------------------------------------------+
+| M    | earlier BUILD_RD commands longer than 256 bytes whose first beat has not been accepted          |
++------+-------------------------------------------------------------------------------------------------+
+| W    | cycles after the acceptance until ``tready`` of the record input is next high, if the record    |
+|      | accepted just before the command is an ACK or READ_RSP record, and 0 otherwise                  |
++------+-------------------------------------------------------------------------------------------------+
+
+The bound is the sum of the request packets that can come ahead of the response at each step, given in the
+following table.
+
++-----------------------------------------------------------------------------------------+----------+
+| Step                                                                                    | Packets  |
++=========================================================================================+==========+
+| granted before the acceptance and not yet begun (pipeline table below)                  | 40       |
++-----------------------------------------------------------------------------------------+----------+
+| command passed from the record input to an idle response stage (five cycles), and the   | 6        |
+| grant in turn ahead of its first packet                                                 |          |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in turn ahead of every earlier response packet                                | R        |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in the cycle that loads the next command from the response queue              | C        |
++-----------------------------------------------------------------------------------------+----------+
+| grants while a BUILD_RD command over 256 bytes waits for the MTU from the context of    | 7M       |
+| its first packet, limited by the eight context slots, one of which that packet holds    |          |
++-----------------------------------------------------------------------------------------+----------+
+| grants while the command waits at the record input behind an ACK or READ_RSP record,    | W        |
+| which happens only while the retransmit unit's ACK queue is full                        |          |
++-----------------------------------------------------------------------------------------+----------+
+
+A packet that has been granted is held at one of the places in the following table until its first beat is
+accepted. Each place counts request and response packets together, and a packet's payload reads in the
+payload DMA belong to a packet counted by its header.
+
++---------------------------------------------------------------+---------+--------------------------------+
+| Place                                                         | Packets | Limit                          |
++===============================================================+=========+================================+
+| segmenter, grant to Decide                                    | 8       | context slots                  |
++---------------------------------------------------------------+---------+--------------------------------+
+| segmenter, Decide to the header output                        | 8       | two Decide stages, side queue  |
+|                                                               |         | (4), header FIFO (2)           |
++---------------------------------------------------------------+---------+--------------------------------+
+| header builder                                                | 4       | input buffer (2), two stages   |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, header beats not yet merged                           | 2       | header input buffer (2 beats)  |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, from the merge until the frame FIFO starts the frame  | 16      | frame count of the FIFO        |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, started and first beat not accepted                   | 2       | output buffer (4 beats),       |
+|                                                               |         | frames of at least two beats   |
++---------------------------------------------------------------+---------+--------------------------------+
+| total                                                         | 40      |                                |
++---------------------------------------------------------------+---------+--------------------------------+
 
 12. Targets
 ===========
