@@ -113,10 +113,12 @@ module lyr_seg_decide
   assign ofs_in      = is_rsp_in ? tok.rsp_ofs : ctx.send.msg_ofs;
   assign base_hi_in  = is_rsp_in ? tok.cmd.addr[63:32] : info.remote_addr[63:32];
   assign pmtu_in     = pmtu_legal(ctx.pmtu);
-  assign len_m1_in   = LEN_W'(add_prefix(len_in, '1, 1'b0));
 
-  // The address sum is formed for both token kinds and picked after, because the kind select
-  // reaches every bit of the operands and would otherwise sit in front of the carry chain.
+  // The length decrement and the address sum are formed for both token kinds and picked after,
+  // because the kind select reaches every bit of the operands and would otherwise sit in front
+  // of the carry chain.
+  assign len_m1_in   = is_rsp_in ? LEN_W'(add_prefix(tok.cmd.length, '1, 1'b0))
+      : LEN_W'(add_prefix(info.length, '1, 1'b0));
   assign addr_rsp    = add_prefix(tok.cmd.addr[31:0], tok.rsp_ofs, 1'b0);
   assign addr_req    = add_prefix(info.remote_addr[31:0], ctx.send.msg_ofs, 1'b0);
 
@@ -135,7 +137,8 @@ module lyr_seg_decide
     a_next.rem        = sub_prefix(len_in, ofs_in);
     a_next.rem_m1     = LEN_W'(add_prefix(len_in, ~ofs_in, 1'b0));  // minus one, one adder
     a_next.ofs        = ofs_in;
-    a_next.ofs_mtu    = LEN_W'(add_prefix(ofs_in, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
+    a_next.ofs_mtu    = is_rsp_in ? LEN_W'(add_prefix(tok.rsp_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0))
+        : LEN_W'(add_prefix(ctx.send.msg_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
     a_next.psn_inc    = ctx.send.psn + 1'b1;
     a_next.span       = (len_in == '0) ? '0 : PSN_W'(len_m1_in >> mtu_shift(pmtu_in));
     a_next.addr_lo    = is_rsp_in ? addr_rsp : addr_req;
@@ -183,6 +186,7 @@ module lyr_seg_decide
   logic                     is_write;
   logic                     is_ack;
   logic     [    LEN_W-1:0] rem;
+  logic                     rem_empty;
   logic                     last;
   logic                     first;
   logic     [PAY_OFS_W-1:0] pay;
@@ -203,8 +207,12 @@ module lyr_seg_decide
 
   assign is_read_pkt  = is_pkt && (a.info.op == 2'(WQE_READ));
 
+  // The sign of the length left reaches every bit of the clamp, so the end tests take the sign
+  // directly and only the payload length waits for the clamp.
   assign rem          = a.rem[LEN_W] ? '0 : a.rem[LEN_W-1:0];
-  assign last         = (rem[LEN_W-1:PAY_OFS_W] == '0) && (rem[PAY_OFS_W-1:0] <= a.mtu);
+  assign rem_empty    = a.rem[LEN_W] || (a.rem[LEN_W-1:0] == '0);
+  assign last         = a.rem[LEN_W] || ((a.rem[LEN_W-1:PAY_OFS_W] == '0)
+      && (a.rem[PAY_OFS_W-1:0] <= a.mtu));
   assign first        = a.first;
   assign pay          = last ? rem[PAY_OFS_W-1:0] : a.mtu;
   assign pad          = 2'd0 - pay[1:0];
@@ -264,7 +272,7 @@ module lyr_seg_decide
   // A replayed request asks for one response, the one credited at grant.
   assign rd_quot       = PSN_W'(a.rem_m1 >> a.shift);
   assign rd_capped     = (rd_quot[PSN_W-1:8] != '0) ? 8'hFF : rd_quot[7:0];
-  assign rd_want       = ((rem == '0) || replaying) ? 8'd0 : rd_capped;
+  assign rd_want       = (rem_empty || replaying) ? 8'd0 : rd_capped;
 
   assign rd_limit_next = 21'(({12'd0, rd_got} + 21'd1) << a.shift);
   assign rd_chunk      = rd_done ? rem : LEN_W'(rd_limit);
@@ -399,7 +407,7 @@ module lyr_seg_decide
         sd.hdr.has_aeth = pos != POS_MIDDLE;
         sd.hdr.pay_len  = pay;
         sd.hdr.pad      = pad;
-        wd.mode         = (pay == '0) ? WM_NONE : WM_CONTIG;
+        wd.mode         = rem_empty ? WM_NONE : WM_CONTIG;
         wd.lane         = 5'(sd.hdr.has_aeth ? HDR_LEN_AETH : HDR_LEN_BTH);
       end
     end else if (is_read_pkt) begin
@@ -425,7 +433,7 @@ module lyr_seg_decide
     end else begin
       wd.frees_entry = 1'b1;
       wd.wqe_idx     = a.info.wqe_idx;
-      if (pay == '0) wd.mode = WM_NONE;
+      if (rem_empty) wd.mode = WM_NONE;
       else if (a.info.inline_data) wd.mode = WM_INLINE;
       else wd.mode = WM_SGL;
       sd.emit_hdr = 1'b1;

@@ -61,6 +61,8 @@ module lyr_seg_front
   logic       [RQ_AW-1:0] rq_wr_ptr;
   logic       [RQ_AW-1:0] rq_rd_ptr;
   logic       [  RQ_AW:0] rq_count;
+  logic       [  RQ_AW:0] rq_count_kept;
+  logic       [  RQ_AW:0] rq_count_taken;
   logic       [CMD_W-1:0] rq_rdata;
   build_cmd_t             rq_cmd;
 
@@ -68,6 +70,10 @@ module lyr_seg_front
   assign rq_we       = build_valid && build_ready;
   assign rsp_free    = 7'(RQ_DEPTH) - 7'(rq_count);
   assign rq_cmd      = build_cmd_t'(rq_rdata);
+
+  // The read is decided late, after the grant, so it only picks one of two counts formed ahead.
+  assign rq_count_kept  = rq_count + (RQ_AW + 1)'(rq_we);
+  assign rq_count_taken = rq_count_kept - 1'b1;
 
   lyr_ram_1r1w #(
       .DEPTH(RQ_DEPTH),
@@ -90,7 +96,7 @@ module lyr_seg_front
     end else begin
       if (rq_we) rq_wr_ptr <= rq_wr_ptr + 1'b1;
       if (rq_re) rq_rd_ptr <= rq_rd_ptr + 1'b1;
-      rq_count <= rq_count + (RQ_AW + 1)'(rq_we) - (RQ_AW + 1)'(rq_re);
+      rq_count <= rq_re ? rq_count_taken : rq_count_kept;
     end
   end
 
@@ -107,6 +113,7 @@ module lyr_seg_front
   logic       [    LEN_W+1:0] rc_rest;
   logic       [    PSN_W-1:0] rc_psn;
   logic                       rc_load;
+  logic       [      LEN_W:0] rc_mtu_rest;
 
   logic                       rc_more;
   logic                       rc_single;
@@ -122,6 +129,10 @@ module lyr_seg_front
   assign rc_closing   = rc_exhausted || (rsp_go && rc_first && rc_single);
 
   assign rq_re        = (rq_count != '0) && !rc_load && (!rc_valid || rc_closing);
+
+  // The MTU arrives late from the context word, so the length left after the first packet is
+  // formed by the prefix subtract and not left to a ripple chain.
+  assign rc_mtu_rest  = sub_prefix(rc_cmd.length, LEN_W'(mtu_bytes(pmtu_legal(mtu_pmtu))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +175,7 @@ module lyr_seg_front
         rc_wait_mtu <= 1'b0;
         rc_mtu      <= mtu_bytes(pmtu_legal(mtu_pmtu));
         rc_ofs      <= (LEN_W + 1)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
-        rc_rest     <= (LEN_W + 2)'(rc_cmd.length) - (LEN_W + 2)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
+        rc_rest     <= {rc_mtu_rest[LEN_W], rc_mtu_rest};
       end
     end
   end

@@ -189,7 +189,8 @@ module lyr_seg_walk
   // A read that reaches a 512-byte boundary leaves the step of the region number owed in
   // w_addr_owe, and the next read takes it from registers. The boundary flag then moves one flop
   // and not 55. The step is split at bit 32.
-  assign addr_low = crossing ? 9'd0 : w_pos.addr[8:0] + (cut_rem ? w_rem[8:0] : w_pos.left[8:0]);
+  assign addr_low = crossing ? 9'd0 : (cut_rem ? w_pos.addr[8:0] + w_rem[8:0]
+      : w_pos.addr[8:0] + w_pos.left[8:0]);
   assign addr_mid = w_pos.addr[31:9] + 23'(w_addr_owe);
   assign mid_carry = w_addr_owe && (&w_pos.addr[31:9]);
   assign addr_high = LEN_W'(add_prefix(w_pos.addr[63:32], '0, mid_carry));
