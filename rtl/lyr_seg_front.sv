@@ -410,6 +410,56 @@ module lyr_seg_front
   a_no_input_in_reset :
   assert property (@(posedge clk) !run |-> !grant_ready && !build_ready)
   else $error("lyr_seg_front: input accepted before the unit is running");
+
+  // turns between responses and grants
+  logic both_can;
+  logic last_rsp;
+
+  assign both_can = run && rsp_can && grant_valid && gnt_can;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_rsp <= 1'b1;
+    else if (rsp_go) last_rsp <= 1'b1;
+    else if (gnt_go) last_rsp <= 1'b0;
+  end
+
+  a_grant_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) both_can && last_rsp |-> gnt_go)
+  else $error("lyr_seg_front: response issued twice in a row while a grant could go");
+  a_response_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) both_can && !last_rsp |-> rsp_go)
+  else $error("lyr_seg_front: grant taken twice in a row while a response could go");
+
+  // Build commands in the order accepted. The oldest is copied as it is read, because its
+  // entry can be written again before its first packet goes.
+  build_cmd_t             order      [RQ_DEPTH];
+  build_cmd_t             order_head;
+  logic       [RQ_AW-1:0] order_in;
+  logic       [RQ_AW-1:0] order_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_in   <= '0;
+      order_head <= '0;
+      order_out  <= '0;
+    end else begin
+      if (rq_we) begin
+        order[order_in] <= build;
+        order_in        <= order_in + 1'b1;
+      end
+      if (rq_re) begin
+        order_head <= order[order_out];
+        order_out  <= order_out + 1'b1;
+      end
+    end
+  end
+
+  a_command_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_go && rc_first |-> rc_cmd == order_head)
+  else $error("lyr_seg_front: build command issued out of order");
+  a_command_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_load |-> !rc_valid || rc_closing)
+  else $error("lyr_seg_front: build command loaded before the previous one ended");
 `endif
 
 endmodule

@@ -18,6 +18,8 @@ from seg_model import (
     ISS_REPLAY,
     OP,
     PSN_MOD,
+    QPC_READ,
+    QPC_REQ,
     REQUEST_OPCODES,
     WQE_READ,
     WQE_SEND,
@@ -654,6 +656,61 @@ async def test_response_queue_full(dut):
     dut._log.info("lowest RSP_FREE %d, %d cycles with the input stalled", lowest, stalled)
     assert lowest == 0 and stalled > 0, "the response queue never filled"
     assert bench.fired["rsp_free"] == 64
+    check(dut, bench, contexts, wqes, builds)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_response_turns(dut):
+    """With grants and build commands both waiting, they take turns, and commands go out in order."""
+    start_clock(dut)
+    rng = random.Random(131)
+    qpns = list(range(500, 516))
+    contexts = make_contexts(rng, qpns, lambda qpn: 1 + qpn % 5)
+    wqes = {qpn: [sgl_wqe(rng, WQE_SEND, rng.randint(0, 512), max_sges=2) for _ in range(12)] for qpn in qpns}
+    number_ring(contexts, wqes)
+    builds = build_cmds(rng, qpns, 160, 256)
+    for cmd in builds[::8]:
+        cmd["is_read"], cmd["length"] = 1, rng.randint(257, 6000)
+    bench = Bench(dut, rng, Knobs(qpc_latency=(2, 2)), contexts, wqes, builds)
+    await reset(dut, bench)
+
+    # The side that went last must give way whenever both could go. Reset leaves the first turn
+    # to the grant.
+    front = dut.u_front
+    last = "response"
+    contested = {"grant": 0, "response": 0}
+    reads = []
+    idle = 0
+    while bench.cycle < 100000 and idle < 20:
+        await bench.step()
+        granted = bench.fired["grant"]
+        answered = get(front.rsp_go)
+        if get(front.rsp_can) and get(front.gnt_can) and get(dut.grant_valid):
+            due = "grant" if last == "response" else "response"
+            went = "grant" if granted else ("response" if answered else "none")
+            if went != due:
+                bench.error(f"{went} went where the {due} was due")
+            contested[due] += 1
+        if answered:
+            last = "response"
+        elif granted:
+            last = "grant"
+        request = bench.fired["qpc_co"]
+        if request is not None and QPC_REQ.unpack(request)["op"] == QPC_READ:
+            reads.append(QPC_REQ.unpack(request)["qpn"])
+        idle = idle + 1 if bench.quiet() and not bench.fired["active"] else 0
+    await FallingEdge(dut.clk)
+
+    # one context read per response packet, in the order of the commands
+    expected = []
+    for cmd in builds:
+        mtu = mtu_of(contexts[cmd["qpn"]].pmtu)
+        count = max(1, ceil_div(cmd["length"], mtu)) if cmd["is_read"] else 1
+        expected += [cmd["qpn"]] * count
+    dut._log.info("%d contested cycles (%d grant turns, %d response turns), %d response packets",
+                  sum(contested.values()), contested["grant"], contested["response"], len(reads))
+    assert min(contested.values()) >= 50, "grants and responses seldom waited together"
+    assert reads == expected, "response packets out of command order"
     check(dut, bench, contexts, wqes, builds)
 
 
