@@ -136,6 +136,14 @@ A Read request takes one credit per expected response. Beyond the credit taken a
 for what is free, up to 256 responses, and cuts its length to match. Nothing between checkout and check-in
 waits on the acknowledgement path.
 
+Build commands wait in the 64-entry response queue, and the command at its head is cut into response packets
+that enter the same pipeline as request packets, with a context read in place of the checkout. The front end
+issues one packet per cycle. When a response packet and a grant can both be issued they take turns, so neither
+side can starve the other. A Read response longer than 256 bytes learns its packet size from the context word
+of its first packet, so its second packet waits until Decide has taken that word, and grants fill the wait.
+The wait is limited by the eight context slots, which also bounds the request packets that can come ahead of
+a response.
+
 3. Packet path
 ==============
 
