@@ -163,7 +163,8 @@ module lyr_seg_decide
   assign tok_ready = a_take;
   assign ctx_pop   = a_take && (tok.kind != TK_HOLD_ACK);
   assign info_pop  = a_take && (tok.kind == TK_PACKET);
-  assign mtu_valid = a_take && is_rsp_in && tok.rsp_wait;
+  // a_take with the WQE side left out, which a response never waits for
+  assign mtu_valid = tok_valid && ctx_valid && (!a_valid || a_leave) && is_rsp_in && tok.rsp_wait;
   assign mtu_pmtu  = pmtu_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
