@@ -101,6 +101,10 @@ module lyr_seg_decide
   logic        [     31:0] base_hi_in;
   logic        [      2:0] pmtu_in;
   logic        [LEN_W-1:0] len_m1_in;
+  logic        [LEN_W-1:0] len_m1_rsp;
+  logic        [LEN_W-1:0] len_m1_req;
+  logic        [LEN_W-1:0] ofs_mtu_rsp;
+  logic        [LEN_W-1:0] ofs_mtu_req;
   logic        [  LEN_W:0] addr_rsp;
   logic        [  LEN_W:0] addr_req;
   logic        [PSN_W-1:0] gap_in;
@@ -114,11 +118,14 @@ module lyr_seg_decide
   assign base_hi_in  = is_rsp_in ? tok.cmd.addr[63:32] : info.remote_addr[63:32];
   assign pmtu_in     = pmtu_legal(ctx.pmtu);
 
-  // The length decrement and the address sum are formed for both token kinds and picked after,
-  // because the kind select reaches every bit of the operands and would otherwise sit in front
-  // of the carry chain.
-  assign len_m1_in   = is_rsp_in ? LEN_W'(add_prefix(tok.cmd.length, '1, 1'b0))
-      : LEN_W'(add_prefix(info.length, '1, 1'b0));
+  // The length decrement and the offset and address sums are formed for both token kinds and
+  // picked after, because the kind select reaches every bit of the operands and would otherwise
+  // sit in front of the carry chain.
+  assign len_m1_rsp  = LEN_W'(add_prefix(tok.cmd.length, '1, 1'b0));
+  assign len_m1_req  = LEN_W'(add_prefix(info.length, '1, 1'b0));
+  assign len_m1_in   = is_rsp_in ? len_m1_rsp : len_m1_req;
+  assign ofs_mtu_rsp = LEN_W'(add_prefix(tok.rsp_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
+  assign ofs_mtu_req = LEN_W'(add_prefix(ctx.send.msg_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
   assign addr_rsp    = add_prefix(tok.cmd.addr[31:0], tok.rsp_ofs, 1'b0);
   assign addr_req    = add_prefix(info.remote_addr[31:0], ctx.send.msg_ofs, 1'b0);
 
@@ -137,8 +144,7 @@ module lyr_seg_decide
     a_next.rem        = sub_prefix(len_in, ofs_in);
     a_next.rem_m1     = LEN_W'(add_prefix(len_in, ~ofs_in, 1'b0));  // minus one, one adder
     a_next.ofs        = ofs_in;
-    a_next.ofs_mtu    = is_rsp_in ? LEN_W'(add_prefix(tok.rsp_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0))
-        : LEN_W'(add_prefix(ctx.send.msg_ofs, LEN_W'(mtu_bytes(pmtu_in)), 1'b0));
+    a_next.ofs_mtu    = is_rsp_in ? ofs_mtu_rsp : ofs_mtu_req;
     a_next.psn_inc    = ctx.send.psn + 1'b1;
     a_next.span       = (len_in == '0) ? '0 : PSN_W'(len_m1_in >> mtu_shift(pmtu_in));
     a_next.addr_lo    = is_rsp_in ? addr_rsp : addr_req;
@@ -188,6 +194,7 @@ module lyr_seg_decide
   logic                     is_ack;
   logic     [    LEN_W-1:0] rem;
   logic                     rem_empty;
+  logic                     rem_fits;
   logic                     last;
   logic                     first;
   logic     [PAY_OFS_W-1:0] pay;
@@ -212,8 +219,8 @@ module lyr_seg_decide
   // directly and only the payload length waits for the clamp.
   assign rem          = a.rem[LEN_W] ? '0 : a.rem[LEN_W-1:0];
   assign rem_empty    = a.rem[LEN_W] || (a.rem[LEN_W-1:0] == '0);
-  assign last         = a.rem[LEN_W] || ((a.rem[LEN_W-1:PAY_OFS_W] == '0)
-      && (a.rem[PAY_OFS_W-1:0] <= a.mtu));
+  assign rem_fits     = (a.rem[LEN_W-1:PAY_OFS_W] == '0) && (a.rem[PAY_OFS_W-1:0] <= a.mtu);
+  assign last         = a.rem[LEN_W] || rem_fits;
   assign first        = a.first;
   assign pay          = last ? rem[PAY_OFS_W-1:0] : a.mtu;
   assign pad          = 2'd0 - pay[1:0];

@@ -66,10 +66,10 @@ module lyr_seg_front
   logic       [CMD_W-1:0] rq_rdata;
   build_cmd_t             rq_cmd;
 
-  assign build_ready = run && (rq_count != (RQ_AW + 1)'(RQ_DEPTH));
-  assign rq_we       = build_valid && build_ready;
-  assign rsp_free    = 7'(RQ_DEPTH) - 7'(rq_count);
-  assign rq_cmd      = build_cmd_t'(rq_rdata);
+  assign build_ready    = run && (rq_count != (RQ_AW + 1)'(RQ_DEPTH));
+  assign rq_we          = build_valid && build_ready;
+  assign rsp_free       = 7'(RQ_DEPTH) - 7'(rq_count);
+  assign rq_cmd         = build_cmd_t'(rq_rdata);
 
   // The read is decided late, after the grant, so it only picks one of two counts formed ahead.
   assign rq_count_kept  = rq_count + (RQ_AW + 1)'(rq_we);

@@ -170,6 +170,8 @@ module lyr_seg_walk
   // ===========================================================================
 
   logic     [       8:0] addr_low;
+  logic     [       8:0] low_to_rem;
+  logic     [       8:0] low_to_left;
   logic     [      22:0] addr_mid;
   logic                  mid_carry;
   logic     [      31:0] addr_high;
@@ -186,11 +188,14 @@ module lyr_seg_walk
   logic     [      10:0] gap_rl_after;
   sge_pos_t              pos_after;
 
+  // The low address sum is formed for both cuts, which settle late.
+  assign low_to_rem = w_pos.addr[8:0] + w_rem[8:0];
+  assign low_to_left = w_pos.addr[8:0] + w_pos.left[8:0];
+
   // A read that reaches a 512-byte boundary leaves the step of the region number owed in
   // w_addr_owe, and the next read takes it from registers. The boundary flag then moves one flop
   // and not 55. The step is split at bit 32.
-  assign addr_low = crossing ? 9'd0 : (cut_rem ? w_pos.addr[8:0] + w_rem[8:0]
-      : w_pos.addr[8:0] + w_pos.left[8:0]);
+  assign addr_low = crossing ? 9'd0 : (cut_rem ? low_to_rem : low_to_left);
   assign addr_mid = w_pos.addr[31:9] + 23'(w_addr_owe);
   assign mid_carry = w_addr_owe && (&w_pos.addr[31:9]);
   assign addr_high = LEN_W'(add_prefix(w_pos.addr[63:32], '0, mid_carry));
