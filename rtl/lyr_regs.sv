@@ -48,6 +48,7 @@ module lyr_regs
     output logic       rtx_cfg_valid,
     output rtx_cfg_t   rtx_cfg,
     input  logic       rtx_cfg_ready,
+    input  logic       rtx_cfg_applied,
 
     // hold of a QP during a command
     output logic                  hold_valid,
@@ -528,6 +529,7 @@ module lyr_regs
       .rtx_cfg_valid  (rtx_cfg_valid),
       .rtx_cfg        (rtx_cfg),
       .rtx_cfg_ready  (rtx_cfg_ready),
+      .rtx_cfg_applied(rtx_cfg_applied),
       .hold_valid     (hold_valid),
       .hold           (hold),
       .hold_ack_valid (hold_ack_valid),

@@ -36,6 +36,7 @@ module lyr_regs_qpcmd
     output logic       rtx_cfg_valid,
     output rtx_cfg_t   rtx_cfg,
     input  logic       rtx_cfg_ready,
+    input  logic       rtx_cfg_applied,
 
     // hold
     output logic                  hold_valid,
@@ -72,7 +73,7 @@ module lyr_regs_qpcmd
   logic       [      2:0] new_state;
   qpc_t                   work;
   logic                   sched_sent;
-  logic                   rtx_done;
+  logic                   rtx_sent;
 
   assign busy = state != CMD_IDLE;
   assign done = state == CMD_RELEASE;
@@ -133,7 +134,7 @@ module lyr_regs_qpcmd
       qpn        <= '0;
       new_state  <= '0;
       sched_sent <= 1'b0;
-      rtx_done   <= 1'b0;
+      rtx_sent   <= 1'b0;
     end else begin
       unique case (state)
         CMD_IDLE: begin
@@ -160,13 +161,15 @@ module lyr_regs_qpcmd
           end
         end
         CMD_RING:     if (ring_cfg_ready) state <= CMD_CFG;
+        // The hold and busy stay until the retransmit unit has applied the
+        // record, so the next command cannot start while a move waits there.
         CMD_CFG: begin
           sched_sent <= 1'b1;
-          if (rtx_cfg_ready) rtx_done <= 1'b1;
-          if (rtx_done || rtx_cfg_ready) begin
+          if (rtx_cfg_ready) rtx_sent <= 1'b1;
+          if (rtx_sent && rtx_cfg_applied) begin
             state      <= CMD_RELEASE;
             sched_sent <= 1'b0;
-            rtx_done   <= 1'b0;
+            rtx_sent   <= 1'b0;
           end
         end
         CMD_RELEASE:  state <= CMD_IDLE;
@@ -249,7 +252,7 @@ module lyr_regs_qpcmd
     rtx_cfg.max_rd    = work.max_rd;
     rtx_cfg.psn       = work.send.psn;
     rtx_cfg.state     = work.state;
-    rtx_cfg_valid     = state == CMD_CFG && !rtx_done;
+    rtx_cfg_valid     = state == CMD_CFG && !rtx_sent;
   end
 
   // ===========================================================================
@@ -278,6 +281,10 @@ module lyr_regs_qpcmd
       rtx_cfg
   ))
   else $error("lyr_regs_qpcmd: retransmit configuration changed while stalled");
+  a_applied_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rtx_cfg_applied |-> state == CMD_CFG && rtx_sent)
+  else $error("lyr_regs_qpcmd: configuration applied that was not sent");
   a_sched_cfg_once :
   assert property (@(posedge clk) disable iff (!rst_n) sched_cfg_valid |=> !sched_cfg_valid)
   else $error("lyr_regs_qpcmd: scheduler configuration sent twice");

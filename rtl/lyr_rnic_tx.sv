@@ -106,6 +106,7 @@ module lyr_rnic_tx
   logic                       rtx_cfg_valid;
   rtx_cfg_t                   rtx_cfg;
   logic                       rtx_cfg_ready;
+  logic                       rtx_cfg_applied;
 
   logic [HOLD_OWNERS-1:0]     hold_valid;
   hold_req_t                  hold              [HOLD_OWNERS];
@@ -346,6 +347,7 @@ module lyr_rnic_tx
       .rtx_cfg_valid  (rtx_cfg_valid),
       .rtx_cfg        (rtx_cfg),
       .rtx_cfg_ready  (rtx_cfg_ready),
+      .rtx_cfg_applied(rtx_cfg_applied),
       .hold_valid     (hold_valid[HOLD_REGS]),
       .hold           (hold[HOLD_REGS]),
       .hold_ack_valid (regs_hold_ack_valid),
@@ -645,6 +647,7 @@ module lyr_rnic_tx
       .rtx_cfg_valid   (rtx_cfg_valid),
       .rtx_cfg         (rtx_cfg),
       .rtx_cfg_ready   (rtx_cfg_ready),
+      .rtx_cfg_applied (rtx_cfg_applied),
       .iss_valid       (iss_valid),
       .iss             (iss),
       .iss_ready       (iss_ready),

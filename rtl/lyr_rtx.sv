@@ -30,6 +30,7 @@ module lyr_rtx
     input  logic     rtx_cfg_valid,
     input  rtx_cfg_t rtx_cfg,
     output logic     rtx_cfg_ready,
+    output logic     rtx_cfg_applied,
 
     input  logic       iss_valid,
     input  issue_rec_t iss,
@@ -537,6 +538,7 @@ module lyr_rtx
       .rtx_cfg_valid  (rtx_cfg_valid),
       .rtx_cfg        (rtx_cfg),
       .rtx_cfg_ready  (rtx_cfg_ready),
+      .rtx_cfg_applied(rtx_cfg_applied),
       .iss_valid      (iss_valid),
       .iss            (iss),
       .iss_ready      (iss_ready),

@@ -26,6 +26,7 @@ module lyr_rtx_select
     input  logic     rtx_cfg_valid,
     input  rtx_cfg_t rtx_cfg,
     output logic     rtx_cfg_ready,
+    output logic     rtx_cfg_applied,
 
     input  logic       iss_valid,
     input  issue_rec_t iss,
@@ -240,6 +241,10 @@ module lyr_rtx_select
       .out_ready(cfg_pop),
       .count    (cfg_count_unused)
   );
+
+  // A record leaves the queue only once the QP table has taken it or its move
+  // has ended, so the pop tells the registers that the command has taken effect.
+  assign rtx_cfg_applied = cfg_pop;
 
   lyr_rtx_errors #(
       .CFG     (CFG),

@@ -159,6 +159,9 @@ class Fabric:
         self.held = set()
         self.ack_delay = 5
         self.read_delay = 3
+        self.apply_delay = 2
+        self.apply_withheld = False
+        self.applied = []
         self.db_ready_rate = 0.3
         self.last_activity = 0
         self.gated_cycles = 0
@@ -202,6 +205,7 @@ class Fabric:
         rsp_layout = struct("qpc_rsp_t")
         pending_ack = []
         pending_rsp = []
+        pending_apply = []
         stall = 0
         while True:
             await RisingEdge(dut.clk)
@@ -216,6 +220,11 @@ class Fabric:
             dut.db_ready.value = int(db_ready)
             dut.hold_ack_valid.value = 0
             dut.qpc_rsp_valid.value = 0
+            dut.rtx_cfg_applied.value = 0
+            if pending_apply and pending_apply[0][0] <= self.cycle and not self.apply_withheld:
+                _, qpn = pending_apply.pop(0)
+                dut.rtx_cfg_applied.value = 1
+                self.applied.append((self.cycle, qpn))
             if pending_ack and pending_ack[0][0] <= self.cycle:
                 _, qpn = pending_ack.pop(0)
                 dut.hold_ack_valid.value = 1
@@ -228,6 +237,7 @@ class Fabric:
             if not int(dut.rst_n.value):
                 pending_ack.clear()
                 pending_rsp.clear()
+                pending_apply.clear()
                 self.held.clear()
                 self.frozen = None
                 continue
@@ -276,6 +286,7 @@ class Fabric:
                 rtx = unpack(rtx_layout, int(dut.rtx_cfg.value))
                 names = ("qpn", "cqn", "pmtu", "timeout", "retry_cnt", "rnr_retry", "psn", "state")
                 self.note(("rtx",) + tuple(rtx[name] for name in names))
+                pending_apply.append((self.cycle + self.apply_delay, rtx["qpn"]))
             if int(dut.db_valid.value) and db_ready:
                 db = unpack(db_layout, int(dut.db.value))
                 self.note(("db", db["qpn"], db["pi"]))
@@ -851,6 +862,58 @@ async def test_qp_commands(dut):
             ("release", qpn),
         ]
         assert fabric.memory[qpn] == modified
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_command_waits_for_applied(dut):
+    """A WRITE or MODIFY stays busy, holds its QP and raises no CMD_DONE until its
+    configuration record is applied, then finishes two cycles after the pulse."""
+    apb, fabric = await start(dut, 11)
+    rng = random.Random(11)
+    done_bit = header()["LYR_INT_CMD_DONE_MASK"]
+    commands = [(CMD_WRITE, QPS_RTS), (CMD_MODIFY, 6), (CMD_MODIFY, 0), (CMD_MODIFY, QPS_RTS)] * 2
+
+    for code, new_state in commands:
+        qpn = rng.randrange(1024)
+        wait = rng.randint(20, 300)
+        fabric.apply_withheld = True
+        fabric.events.clear()
+        fabric.applied.clear()
+        await apb.write(0x0028, done_bit)
+        await apb.write(0x0040, (new_state << 24) | (code << 16) | qpn)
+        while not any(event[0] == "rtx" for event in fabric.events):
+            await RisingEdge(dut.clk)
+        sent = fabric.cycle
+
+        # the record is queued but not applied
+        while fabric.cycle < sent + wait:
+            assert await apb.read(0x0044) == 1, f"command {code} not busy {fabric.cycle - sent} cycles after its record was queued"
+        _, error, _ = await apb.transfer(0x0040, (CMD_READ << 16) | qpn)
+        assert error, "a second command was taken while the first waited"
+        assert ("release", qpn) not in fabric.events, "hold released before the record was applied"
+        assert not (await apb.read(0x0028)) & done_bit, "CMD_DONE before the record was applied"
+        assert [event[0] for event in fabric.events].count("rtx") == 1
+
+        # busy and CMD_DONE change at the second edge after the pulse
+        fabric.apply_withheld = False
+        for _ in range(20):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.cmd_busy.value):
+                break
+        assert fabric.applied and fabric.applied[0][1] == qpn, fabric.applied
+        assert fabric.cycle == fabric.applied[0][0] + 2, (
+            f"busy cleared in cycle {fabric.cycle}, pulse in cycle {fabric.applied[0][0]}")
+        assert int(dut.int_status.value) & done_bit, "CMD_DONE not set when busy cleared"
+        assert fabric.events[-1] == ("release", qpn), fabric.events
+        await RisingEdge(dut.clk)
+
+    # a READ sends no record and needs no pulse
+    fabric.apply_withheld = True
+    fabric.events.clear()
+    await run_command(apb, CMD_READ, 5)
+    assert fabric.events == [("hold", 5), ("ack", 5), ("qpc_read", 5), ("release", 5)]
+    fabric.apply_withheld = False
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
