@@ -1946,6 +1946,81 @@ async def test_modify_reset(dut):
     await restart_with_send(bench, qp, 5000, 20)
 
 
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_cfg_applied(dut):
+    """The applied pulse of a configuration record comes when the QP table takes it, or at
+    the release of its move, and never when it is queued. A MODIFY to RESET queued while
+    another QP's rewind holds the unit is applied only at its own release."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    log = {"queued": [], "taken": [], "moved": [], "applied": [], "released": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                log["queued"].append(cycle)
+            if int(dut.take_cfg.value):
+                log["taken"].append(cycle)
+            if int(dut.u_select.release_hold.value):
+                log["released"].append(cycle)
+                if int(dut.rec_cfg.value):
+                    log["moved"].append(cycle)
+            if int(dut.rtx_cfg_applied.value):
+                log["applied"].append(cycle)
+
+    def check(records):
+        """Every record queued so far applied once, at its table write or its move's end."""
+        assert len(log["queued"]) == records and len(log["applied"]) == records, log
+        ends = sorted([taken + 1 for taken in log["taken"]] + log["moved"])
+        assert log["applied"] == ends, log
+        for queued, applied in zip(log["queued"], log["applied"]):
+            assert applied >= queued + 2, f"record queued in cycle {queued} applied in {applied}"
+
+    cocotb.start_soon(watch())
+    moving = Requester(bench, 30, 3, 7000)
+    resetting = Requester(bench, 31, 4, 8000)
+    moving.configure()
+    resetting.configure()
+    await bench.run(5)
+    moving.message(WQE_WRITE, 3)
+    moving.message(WQE_SEND, 1)
+    resetting.message(WQE_SEND, 2)
+    await bench.drain(400)
+    check(2)
+
+    # a rewind of QP 30 holds the unit while the MODIFY to RESET of QP 31 waits
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 30, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    resetting.modify(QPS_RESET)
+    await bench.drain(2000)
+    assert [o.kind for o in bench.outcomes] == ["rewind", "reset"]
+    assert bench.holds == [(30, 1), (30, 0), (31, 1), (31, 0)], bench.holds
+    check(3)
+    queued, applied = log["queued"][-1], log["applied"][-1]
+    assert applied == log["moved"][-1] and applied > log["released"][0], log
+    assert applied - queued > 300, f"MODIFY to RESET applied {applied - queued} cycles after it was queued"
+    assert bench.got.get(31, 0) == 0
+
+    # a WRITE and a MODIFY to RTS go through the table, a MODIFY to ERROR through its move,
+    # and a second one through the move's drop
+    bench.hold_delay = (0, 12)
+    await restart_with_send(bench, resetting, 9000, 20)
+    resetting.modify(QPS_RTS)
+    await bench.drain(400)
+    moving.modify(QPS_ERROR)
+    await bench.drain(2000)
+    moving.modify(QPS_ERROR)
+    await bench.drain(400)
+    assert [o.kind for o in bench.outcomes][2:] == ["error", "drop"]
+    check(7)
+    assert len(log["moved"]) == 3
+
+
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_retry_exhaustion(dut):
     """Sequence NAKs use up the retry count, an ACK of new PSNs reloads it, copies are dropped."""
