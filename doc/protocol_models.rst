@@ -396,7 +396,7 @@ both models was reached.
 +===============================+==============+=============+=========+==================================+
 | message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 805,794      | 2,171,444   | 83 s    | no error                         |
+| pipeline model (``make        | 719,456      | 1,936,706   | 64 s    | no error                         |
 | model``)                      |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | pipeline model with 3 credits | 2,764,601    | 7,424,359   | 259 s   | no error, retransmit hold bound  |
@@ -408,7 +408,8 @@ both models was reached.
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 
 The run with three credits comes close to the five-minute limit on a shared machine, which is why
-``make model`` runs the smaller size.
+``make model`` runs the smaller size. It was not repeated after the register hold was extended to the end of
+the move.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
@@ -582,6 +583,12 @@ For a MODIFY to ERROR the registers hold the QP, write the state, block the QP a
 The retransmit unit then takes its own hold before the error move, so every issue record of the QP is applied
 before the flush starts. Without it an issue record still queued would land on a QP in error and leak a
 tracking entry.
+
+The registers keep their hold, and software cannot start another command, until the retransmit unit reports
+that the move has ended. Otherwise a WRITE that follows a MODIFY to RESET could bring the QP up while the
+reset move still waits for the unit, and the new packets' issue records would be discarded by that move. The
+model has no WRITE or RESET, but it checks that the longer register hold cannot deadlock: both owners then
+hold the QP at once, and the command can wait for another QP's recovery, which the model reaches.
 
 5.10 Deferred walk read
 -----------------------

@@ -136,7 +136,7 @@ type
     link  : ptr_t;
   end;
 
-  regs_state_t : enum { RG_IDLE, RG_WAIT, RG_WRITE, RG_RELEASE };
+  regs_state_t : enum { RG_IDLE, RG_WAIT, RG_WRITE, RG_APPLY, RG_RELEASE };
 
   -- one-cycle channel registers
   chan_t : record
@@ -167,6 +167,7 @@ type
     regs_ack_q   : qp_t;
     to_error     : boolean;
     to_error_q   : qp_t;
+    cfg_applied  : boolean;
   end;
 
 var
@@ -478,6 +479,7 @@ begin
   end;
   nconfigs := nconfigs - 1;
   undefine configs[nconfigs];
+  chan.cfg_applied := true;
 end;
 
 procedure start_hold(q: qp_t; s: source_t);
@@ -1451,7 +1453,7 @@ end;
 -- =============================================================================
 
 -- MODIFY to ERROR: hold, write the state, block, tell the retransmit unit,
--- release.
+-- wait until its move has ended, release.
 procedure regs_cycle(c: chan_t);
 begin
   switch regs
@@ -1468,7 +1470,10 @@ begin
     blocked[regs_q] := true;
     chan.to_error := true;
     chan.to_error_q := regs_q;
-    regs := RG_RELEASE;
+    regs := RG_APPLY;
+  case RG_APPLY:
+    cover "command waits for another QP's recovery" hold_state != H_NONE & hold_q != regs_q;
+    if c.cfg_applied then regs := RG_RELEASE; end;
   case RG_RELEASE:
     chan.hold[OWN_REGS] := true;
     chan.hold_q[OWN_REGS] := regs_q;
@@ -1498,6 +1503,7 @@ begin
   chan.flush_done := false;
   chan.regs_ack := false;
   chan.to_error := false;
+  chan.cfg_applied := false;
 end;
 
 startstate
