@@ -322,7 +322,24 @@ A command holds the QP: the scheduler stops granting it and the command waits un
 have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is written, and a READ overwrites
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
-A QP sends only in RTS. INT_STATUS.CMD_DONE is set at the clock edge at which busy clears.
+A QP sends only in RTS.
+
+A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
+the command, and the QP stays held until then. The retransmit unit applies the command at the following
+points:
+
+- A MODIFY to ERROR or RESET, at the end of its error or reset move of the QP (section 10). The move starts
+  only when no recovery of another QP holds the unit, and then waits for the QP's own hold, so the command
+  stays busy through any recovery under way.
+- A WRITE or a MODIFY to INIT, RTR or RTS, when the unit's QP table takes the new values, which happens once
+  the unit's record pipeline is empty.
+
+The hold is released and busy clears two cycles after that point, and INT_STATUS.CMD_DONE is set at the clock
+edge at which busy clears. A command started after busy has cleared therefore finds the previous one applied
+in every unit. In particular, a WRITE that follows a MODIFY to RESET of the same QP always comes after the
+reset move, so the packets it lets the QP send are tracked and completed as those of a new QP. A recovery can
+wait while a completion waits for a full CQ (section 10.4), so a command can stay busy until software frees
+CQ entries, and software must keep serving its CQs while it polls busy.
 
 5.3 Interrupts
 --------------
@@ -897,7 +914,7 @@ the block follows.
   expiry of the delay only unblocks the QP, and no ACK timeout is armed while it waits.
 - After a rewind the hold is released only once the prefetch unit has applied the flush.
 - For a MODIFY to ERROR the retransmit unit takes its own hold after the registers' hold, so queued issue
-  records are applied before the error move.
+  records are applied before the error move. The registers keep their hold until the move has ended.
 
 10.1 Replay and the Read limit
 ------------------------------
@@ -1099,6 +1116,9 @@ The following table states the outcome wherever two requests can meet on one QP,
 |                                               | sees the first one's send state and head WQE      |
 +-----------------------------------------------+---------------------------------------------------+
 | QP command and traffic on the same QP         | the command waits for its hold acknowledgement    |
++-----------------------------------------------+---------------------------------------------------+
+| two QP commands                               | the second starts after the retransmit unit has   |
+|                                               | applied the first (section 5.2)                   |
 +-----------------------------------------------+---------------------------------------------------+
 | packets of different QPs                      | leave in grant order                              |
 +-----------------------------------------------+---------------------------------------------------+
