@@ -287,3 +287,15 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A NAK enters the walk stage only when the finish stage will be empty in its DECIDE cycle, so a NAK
        that passes its check is at the head of the ACK queue.
      - ``unit/rtx::test_nak_behind_finish_wait``; ``tests/test_records::test_random_record_stream``
+   * - P12
+     - A MODIFY to RESET of QP q waits in the retransmit unit's configuration queue while the unit holds
+       another QP for its recovery, but busy has already cleared. Software then WRITEs q, which sends again,
+       and the new packets' issue records are applied to q's old tracking list and discarded with it by the
+       reset, so their WQEs never complete.
+     - high
+     - A WRITE or MODIFY stays busy and keeps its hold until the retransmit unit reports the configuration
+       record applied, at the table write or at the release of the move, so no command of the QP starts
+       before the reset has ended.
+     - ``unit/regs::test_command_waits_for_applied``; ``unit/rtx::test_cfg_applied``; ``make model``
+       (pipeline model, registers hold until the move ends); the top-level test of the case does not exist
+       yet
