@@ -143,23 +143,20 @@ class HostMemory:
 
     def apply_timing(self, timing):
         self.timing = timing
-        if timing.ar_backpressure:
-            self.ar_sink.set_pause_generator(random_pauses(timing.ar_backpressure, self.rng))
-        else:
-            self.ar_sink.clear_pause_generator()
-        if timing.r_gaps:
-            self.r_source.set_pause_generator(random_pauses(timing.r_gaps, self.rng))
-        else:
-            self.r_source.clear_pause_generator()
-        for channel in (self.write_port.aw_channel, self.write_port.w_channel):
-            if timing.write_backpressure:
-                channel.set_pause_generator(random_pauses(timing.write_backpressure, self.rng))
+        pauses = [
+            (self.ar_sink, timing.ar_backpressure and random_pauses(timing.ar_backpressure, self.rng)),
+            (self.r_source, timing.r_gaps and random_pauses(timing.r_gaps, self.rng)),
+            (self.write_port.aw_channel, timing.write_backpressure and random_pauses(timing.write_backpressure, self.rng)),
+            (self.write_port.w_channel, timing.write_backpressure and random_pauses(timing.write_backpressure, self.rng)),
+            (self.write_port.b_channel, timing.b_delay and random_holds(timing.b_delay, self.rng)),
+        ]
+        for channel, generator in pauses:
+            if generator:
+                channel.set_pause_generator(generator)
             else:
+                # clearing the generator keeps its last value, which may be a pause
                 channel.clear_pause_generator()
-        if timing.b_delay:
-            self.write_port.b_channel.set_pause_generator(random_holds(timing.b_delay, self.rng))
-        else:
-            self.write_port.b_channel.clear_pause_generator()
+                channel.pause = False
 
     # processes
 
