@@ -297,5 +297,5 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        record applied, at the table write or at the release of the move, so no command of the QP starts
        before the reset has ended.
      - ``unit/regs::test_command_waits_for_applied``; ``unit/rtx::test_cfg_applied``; ``make model``
-       (pipeline model, registers hold until the move ends); the top-level test of the case does not exist
-       yet
+       (pipeline model, registers hold until the move ends); ``tests/test_command_order::*`` (longest busy
+       of a MODIFY to RESET behind another QP's recovery 5,056 cycles)

@@ -86,6 +86,13 @@ The directed tests and what each covers are listed in the following table. Tests
 | ``tests/test_recovery::*``                  | sequence error NAK inside Writes and Reads, across the PSN  |
 |                                             | wrap and the ring wrap, zero-length retransmit, random loss |
 +---------------------------------------------+-------------------------------------------------------------+
+| ``tests/test_command_order::*``             | MODIFY to RESET and to ERROR of one QP while another QP's   |
+|                                             | recovery holds the retransmit unit (a NAK stopped on a full |
+|                                             | CQ, a NAK retiring 120 messages, payload read errors of     |
+|                                             | several QPs), busy held through that recovery, a WRITE at   |
+|                                             | CMD_DONE followed by new WQEs, and a reset that discards a  |
+|                                             | pending payload read error report                           |
++---------------------------------------------+-------------------------------------------------------------+
 
 3. Random tests
 ===============

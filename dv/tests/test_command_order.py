@@ -127,6 +127,14 @@ def new_wqes(env, count):
     return wqes
 
 
+def next_incarnation(env, config):
+    """Fields of a new context for the same QP and ring, with a fresh PSN and ring index."""
+    fields = {name: getattr(config, name) for name in
+              ("pmtu", "dest_qpn", "dst_mac", "src_ip", "dst_ip", "udp_sport", "ring_base", "ring_log_size")}
+    fields.update(psn=env.rng.randrange(1 << 24), wqe_idx=env.rng.randrange(1 << 16), weight=env.rng.randrange(1, 5))
+    return fields
+
+
 def message_packets(wqe, mtu):
     return 1 if wqe.opcode == L.WQE_READ else packet_count(wqe.message_length, mtu)
 
@@ -307,9 +315,7 @@ async def command_round(env, index, blocker, target, seed):
     await env.wait_for(lambda: env.model.qps[qpn].sent_packets >= sent, f"QP {qpn} sent", poll=20)
 
     # the image of the next incarnation is loaded now, because QP_DATA is not written while busy
-    fields = {name: getattr(config, name) for name in
-              ("pmtu", "dest_qpn", "dst_mac", "src_ip", "dst_ip", "udp_sport", "ring_base", "ring_log_size")}
-    fields.update(psn=env.rng.randrange(1 << 24), wqe_idx=env.rng.randrange(1 << 16), weight=env.rng.randrange(1, 5))
+    fields = next_incarnation(env, config)
     if target == L.QPS_RESET:
         await env.write_qp(QpConfig(qpn=qpn, **fields), command=False)
 
@@ -355,7 +361,7 @@ async def command_round(env, index, blocker, target, seed):
         state.completed = state.posted
         state.completed_slots = state.posted_slots
 
-    # WRITE as soon as CMD_DONE is seen, then post on the new incarnation
+    # WRITE at CMD_DONE, then new WQEs
     write = await run_command(env, qpn, L.QP_CMD_WRITE)
     await env.new_qp(qpn, **fields)
     fresh = [await env.post(qpn, wqe, ring=False) for wqe in new_wqes(env, 6)]
@@ -426,3 +432,83 @@ async def test_error_behind_recovery(dut):
     ]
     env = await command_rounds(dut, 1710, L.QPS_ERROR, blockers)
     await env.finish("error_behind_recovery")
+
+
+@cocotb.test()
+async def test_reset_discards_pending_report(dut):
+    """QP 20 fails a payload read together with twelve lower QPs, so its report waits behind their
+    error moves. A MODIFY to RESET and a WRITE of QP 20 discard the report, and a new failed packet
+    of QP 20 is then reported afresh, with its own WQE as the cause."""
+    env = Env(dut, seed=1720, timing=ReadTiming(latency=300), stall_cycles=30000)
+    await env.start()
+    lower = list(range(1, 13))
+    qpn = 20
+    for number in lower + [qpn]:
+        await env.add_qp(number, pmtu=5)
+    await env.mark_setup_done()
+    await env.write(L.REG_INT_ENABLE, L.INT_CMD_DONE)
+    fields = next_incarnation(env, env.qps[qpn].config)
+    await env.write_qp(QpConfig(qpn=qpn, **fields), command=False)
+
+    # failing Writes, QP 20 rung last
+    errors = {}
+    regions = {}
+
+    def on_error(arid, addr):
+        for name, (low, high) in regions.items():
+            if low <= addr < high and name not in errors:
+                errors[name] = env.cycle()
+
+    env.host.error_observers.append(on_error)
+    wanted = {}
+    for number in lower + [qpn]:
+        bad = env.buffer(4096)
+        index = await env.post(number, env.write_wqe(4096, sges=[bad]), ring=False)
+        env.fail_payload(number, index, bad, env.qps[number].config.psn)
+        after = await env.post(number, env.write_wqe(4096), ring=False)
+        regions[("old", number)] = (bad.addr, bad.addr + bad.length)
+        wanted[number] = [(index, L.CST_LOCAL_ACCESS), (after, L.CST_FLUSHED)]
+    for number in lower + [qpn]:
+        await env.doorbell(number)
+    await env.wait_for(lambda: ("old", qpn) in errors, f"QP {qpn} read error", poll=5)
+    await ClockCycles(dut.clk, env.rng.randrange(1, 30))
+
+    # reset and rewrite
+    env.cover.modify(qpn, L.QPS_RESET)
+    env.model.modify(qpn, L.QPS_RESET, env.cycle())
+    env.peer.forget(qpn)
+    env.records.forget(qpn)
+    reset = await run_command(env, qpn, L.QP_CMD_MODIFY, L.QPS_RESET)
+    env.model.qps[qpn].error_cycle = reset.done or env.cycle()
+    state = env.qps[qpn]
+    state.completed = state.posted
+    state.completed_slots = state.posted_slots
+    write = await run_command(env, qpn, L.QP_CMD_WRITE)
+
+    # new failed packet on the second PSN
+    await env.new_qp(qpn, **fields)
+    good = env.buffer(4096, offset=env.rng.randrange(64))
+    bad = env.buffer(3000, offset=env.rng.randrange(64))
+    failed = await env.post(qpn, env.send_wqe(7096, sges=[good, bad]), ring=False)
+    env.fail_payload(qpn, failed, bad, fields["psn"])
+    regions[("new", qpn)] = (bad.addr, bad.addr + bad.length)
+    after = await env.post(qpn, env.send_wqe(100, inline=True), ring=False)
+    await env.doorbell(qpn)
+    wanted[qpn] = [(failed, L.CST_LOCAL_ACCESS), (after, L.CST_FLUSHED)]
+
+    # completions and evidence
+    await env.wait_done(budget=300000)
+    for number, statuses_wanted in wanted.items():
+        seen = statuses(env, number)
+        if seen != statuses_wanted:
+            env.checker.fault(f"QP {number}: completions {seen}, expected {statuses_wanted}")
+    moved_later = [number for number in lower
+                   if any(cycle > errors.get(("new", qpn), 0) for cycle in completion_cycles(env, [number]))]
+    env.log.info("reset busy %s cycles, WRITE busy %s cycles; old report in cycle %d, new report in cycle %s, "
+                 "%d lower QPs completed their error move after it", reset.busy, write.busy, errors[("old", qpn)],
+                 errors.get(("new", qpn)), len(moved_later))
+    if not moved_later:
+        env.log.warning("every lower QP had moved before the new report, so the old one was no longer pending")
+    if L.qpc_field(await env.read_qp(qpn), "state") != L.QPS_ERROR:
+        env.checker.fault(f"QP {qpn} is not in ERROR after its new failed packet")
+    await env.finish("reset_discards_pending_report")
