@@ -90,8 +90,9 @@ The directed tests and what each covers are listed in the following table. Tests
 |                                             | recovery holds the retransmit unit (a NAK stopped on a full |
 |                                             | CQ, a NAK retiring 120 messages, payload read errors of     |
 |                                             | several QPs), busy held through that recovery, a WRITE at   |
-|                                             | CMD_DONE followed by new WQEs, and a reset that discards a  |
-|                                             | pending payload read error report                           |
+|                                             | CMD_DONE followed by new WQEs, a reset that discards a      |
+|                                             | pending payload read error report, and a reset at several   |
+|                                             | delays after the QP's own payload read error                |
 +---------------------------------------------+-------------------------------------------------------------+
 
 3. Random tests

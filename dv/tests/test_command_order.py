@@ -512,3 +512,81 @@ async def test_reset_discards_pending_report(dut):
     if L.qpc_field(await env.read_qp(qpn), "state") != L.QPS_ERROR:
         env.checker.fault(f"QP {qpn} is not in ERROR after its new failed packet")
     await env.finish("reset_discards_pending_report")
+
+
+@cocotb.test()
+async def test_reset_after_started_move(dut):
+    """MODIFY to RESET of a QP a few cycles after its own payload read error, so that its error
+    move may already have started, then a WRITE at CMD_DONE and new WQEs. The old WQEs complete
+    either not at all or as the error move's cause and flush, in a CQ of their own, and the new
+    WQEs complete as those of a new QP."""
+    env = Env(dut, seed=1730, timing=ReadTiming(latency=120))
+    await env.start()
+    await env.mark_setup_done()
+    await env.write(L.REG_INT_ENABLE, L.INT_CMD_DONE)
+
+    for index, delay in enumerate((0, 3, 8, 20, 60, 150, 400, 1000)):
+        qpn = 30 + index
+        old_cqn = 5 + index
+
+        # the old incarnation completes into a CQ that the poller leaves alone
+        old_cq = await env.add_cq(old_cqn, log_size=4)
+        config = await env.add_qp(qpn, pmtu=3, cqn=old_cqn)
+        del env.cqs[old_cqn]
+        fields = next_incarnation(env, config)
+        await env.write_qp(QpConfig(qpn=qpn, **fields), command=False)
+
+        seen = Event()
+        bad = env.buffer(2048, offset=env.rng.randrange(64))
+
+        def on_error(arid, addr, low=bad.addr, high=bad.addr + bad.length, event=seen):
+            if low <= addr < high:
+                event.set()
+
+        env.host.error_observers.append(on_error)
+        failed = await env.post(qpn, env.write_wqe(2048, sges=[bad]), ring=False)
+        env.fail_payload(qpn, failed, bad, config.psn)
+        after = await env.post(qpn, env.send_wqe(300, pieces=2), ring=False)
+        await env.doorbell(qpn)
+        await seen.wait()
+        await ClockCycles(dut.clk, delay)
+
+        # reset, WRITE at CMD_DONE and new WQEs
+        env.cover.modify(qpn, L.QPS_RESET)
+        env.model.modify(qpn, L.QPS_RESET, env.cycle())
+        env.peer.forget(qpn)
+        env.records.forget(qpn)
+        reset = await run_command(env, qpn, L.QP_CMD_MODIFY, L.QPS_RESET)
+        env.model.qps[qpn].error_cycle = reset.done or env.cycle()
+        state = env.qps[qpn]
+        state.completed = state.posted
+        state.completed_slots = state.posted_slots
+        write = await run_command(env, qpn, L.QP_CMD_WRITE)
+        await env.new_qp(qpn, **fields)
+        fresh = [await env.post(qpn, wqe, ring=False) for wqe in new_wqes(env, 4)]
+        await env.doorbell(qpn)
+        await env.wait_done(budget=100000)
+
+        new = statuses(env, qpn)
+        if new != [(position, L.CST_SUCCESS) for position in fresh]:
+            env.checker.fault(f"QP {qpn}: completions {new} after the WRITE, expected {fresh} with SUCCESS")
+        qp_state = L.qpc_field(await env.read_qp(qpn), "state")
+        if qp_state != L.QPS_RTS:
+            env.checker.fault(f"QP {qpn}: READ returns state {qp_state} after the WRITE, expected RTS")
+
+        # old CQ, read directly
+        await ClockCycles(dut.clk, 200)
+        old = []
+        for slot in range(old_cq.size):
+            cqe, phase, _ = L.decode_cqe(env.host.read(old_cq.base + 32 * slot, 32))
+            if phase != 1:
+                break
+            old.append((cqe.qpn, cqe.wqe_idx, cqe.status))
+        env.completions += len(old)
+        allowed = ([], [(qpn, failed, L.CST_LOCAL_ACCESS), (qpn, after, L.CST_FLUSHED)])
+        if old not in allowed:
+            env.checker.fault(f"QP {qpn}: old incarnation wrote {old}, expected nothing or its cause and flush")
+        env.log.info("delay %d: reset busy %s cycles, WRITE busy %s cycles, old incarnation completions %s",
+                     delay, reset.busy, write.busy, old or "none")
+
+    await env.finish("reset_after_started_move")
