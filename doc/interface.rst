@@ -818,8 +818,10 @@ retransmit unit before QP_CMD was written, and kept when it reached the unit aft
 cleared. For a report that arrives while the command is busy, either outcome is correct. The payload DMA
 reports a failed packet in packet order, once the packets granted ahead of it have passed the payload DMA,
 and a report reaches the unit in the cycle after it is offered. The exception is a report whose
-error move has already started when the command reaches the retransmit unit. Its move goes ahead after the
-command, so the QP ends in error with that report's WQE as the cause. A QP that a MODIFY to ERROR or RESET
+error move has already started when the command reaches the retransmit unit. That move runs to its end and
+writes the completions of an error move, the cause WQE with LOCAL_ACCESS_ERROR and the other posted WQEs
+FLUSHED. A MODIFY to RESET is applied after the move. A WRITE is applied first, and the QP then ends in error
+with that report's WQE as the cause. Software cannot tell which case a command met, so it must accept both. A QP that a MODIFY to ERROR or RESET
 has already taken out of RTS is never moved to error by a pending report, which is dropped when its turn
 comes.
 
