@@ -1,0 +1,284 @@
+# =============================================================================
+# test_contention.py : recovery and build commands under full load
+# =============================================================================
+
+import math
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from tb import layouts as L
+from tb.env import CLOCK_PS, Env, full_size
+from tb.model import NAK_STATUS, REQUEST_OPCODES, psn_add, rnr_delay_ticks
+from tb.records import check_counters, check_restarts
+from tb.system import LossyLink, high, wire_seconds
+
+PRESCALE = 16
+
+# Record port wait of an ACK or READ_RSP record, from the specification's recovery details
+RECORD_WAIT_BOUND = 950
+
+# -----------------------------------------------------------------------------
+# Port monitors
+# -----------------------------------------------------------------------------
+
+
+class CompletionProbe:
+    """Completion writes as they are accepted on the W channel: (cycle, QP, WQE index, status)."""
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            if high(dut.m_axi_wvalid) and high(dut.m_axi_wready):
+                data = int(dut.m_axi_wdata.value).to_bytes(32, "little")
+                self.writes.append((self.env.cycle(), int.from_bytes(data[2:4], "little"),
+                                    int.from_bytes(data[0:2], "little"), data[5]))
+
+    def stop(self):
+        self.task.cancel()
+
+    def first(self, qpn, since, statuses):
+        return next((cycle for cycle, number, _, status in self.writes
+                     if number == qpn and cycle >= since and status in statuses), None)
+
+
+class RecoveryLog:
+    """Rewinds and error moves that accepted records started, as the model applied them, and the
+    wait of every ACK and READ_RSP record at the port."""
+
+    def __init__(self, env, qpns):
+        self.env = env
+        self.seen = {qpn: 0 for qpn in qpns}
+        self.rewinds = []            # (QP, PSN, kind, record, accept cycle)
+        self.errors = []             # (QP, PSN, syndrome, accept cycle)
+        self.longest_wait = (0, None)
+        env.records.listeners.append(self._accepted)
+
+    def _accepted(self, pending):
+        record = pending.record
+        if record.rtype not in (L.REC_ACK, L.REC_READ_RSP):
+            return
+        wait = pending.accept_cycle - pending.offer_cycle
+        if wait > self.longest_wait[0]:
+            self.longest_wait = (wait, record)
+        qp = self.env.model.qps.get(record.qpn)
+        if qp is None or record.qpn not in self.seen:
+            return
+        if len(qp.rewinds) > self.seen[record.qpn]:
+            self.seen[record.qpn] = len(qp.rewinds)
+            psn, kind = qp.rewinds[-1]
+
+            # the model notes a timeout rewind when its restart reaches the wire
+            if kind != "timeout":
+                self.rewinds.append((record.qpn, psn, kind, record, pending.accept_cycle))
+        if record.syndrome in NAK_STATUS and qp.error_cycle == pending.accept_cycle:
+            self.errors.append((record.qpn, record.psn, record.syndrome, pending.accept_cycle))
+
+
+def first_request(env, qpn, psn, since):
+    return next((start for start, _, number, opcode, seen, _ in env.frame_log
+                 if number == qpn and seen == psn and start > since and opcode in REQUEST_OPCODES), None)
+
+
+class SelectiveLoss(LossyLink):
+    """Request loss on some QPs only."""
+
+    def __init__(self, env, rate, rng, qpns):
+        super().__init__(env, rate, rng)
+        self.qpns = set(qpns)
+
+    def receive(self, qpn, packet):
+        if qpn in self.qpns:
+            super().receive(qpn, packet)
+        else:
+            self.deliver(qpn, packet)
+
+
+# -----------------------------------------------------------------------------
+# Posting
+# -----------------------------------------------------------------------------
+
+
+async def feed(env, qpn, make_wqe, count, batch=16):
+    """Post count WQEs as fast as the ring frees up, one doorbell per batch."""
+    state = env.qps[qpn]
+    size = state.config.ring_slots
+    left = count
+    while left:
+        free = size - (state.posted_slots - state.completed_slots)
+        posted = 0
+        while left and posted < batch:
+            wqe = make_wqe()
+            if wqe.slots > free:
+                break
+            await env.post(qpn, wqe, ring=False)
+            free -= wqe.slots
+            posted += 1
+            left -= 1
+        if posted:
+            await env.doorbell(qpn)
+        else:
+            await ClockCycles(env.dut.clk, 16)
+
+
+def summary(values):
+    if not values:
+        return "none"
+    return f"{len(values)} cases, mean {sum(values) / len(values):.0f}, max {max(values)} cycles"
+
+
+# -----------------------------------------------------------------------------
+# Recovery under small-packet load
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_recovery_under_small_packets(dut):
+    """Zero-length Sends on 32 QPs at the MAC's packet rate, every packet acknowledged, while other
+    QPs take sequence error NAKs, RNR NAKs, ACK timeouts and remote error NAKs."""
+    full = full_size()
+    env = Env(dut, seed=1701, mac="100g", peer_delay=100, coalesce=1, stall_cycles=40000)
+    await env.start()
+    await env.set_tick_prescale(PRESCALE)
+
+    # QPs
+    streamers = list(range(32))
+    naked = [100, 101, 102, 103]
+    rnr = [110, 111]
+    timed = [120, 121]
+    failing = [130, 131]
+    recovering = naked + rnr + timed + failing
+    for qpn in streamers:
+        await env.add_qp(qpn, pmtu=5, ring_log_size=6, cqn=qpn % 4)
+    for qpn in naked + rnr:
+        await env.add_qp(qpn, pmtu=1, ring_log_size=6, cqn=4 + qpn % 4)
+    timeout_code = 6
+    for qpn in timed:
+        await env.add_qp(qpn, pmtu=1, ring_log_size=5, cqn=6, timeout=timeout_code, retry_cnt=7)
+    for qpn in failing:
+        await env.add_qp(qpn, pmtu=1, ring_log_size=6, cqn=7)
+    await env.mark_setup_done()
+
+    log = RecoveryLog(env, recovering)
+    probe = CompletionProbe(env)
+    SelectiveLoss(env, 0.04, random.Random(1702), naked)
+
+    # RNR NAKs every 24 PSNs, a remote error on the error QPs' twelfth and twentieth PSNs
+    rnr_code = 2
+    for qpn in rnr:
+        for step in range(1, 12):
+            env.peer.faults.nak[(qpn, psn_add(env.qps[qpn].config.psn, 24 * step))] = L.SYN_RNR | rnr_code
+    fatal = {failing[0]: (12, L.SYN_NAK_ACCESS), failing[1]: (20, L.SYN_NAK_INVALID)}
+    for qpn, (offset, syndrome) in fatal.items():
+        env.peer.faults.nak[(qpn, psn_add(env.qps[qpn].config.psn, offset))] = syndrome
+
+    def small_send():
+        return env.send_wqe(env.rng.randrange(0, 700), pieces=env.rng.randrange(1, 3))
+
+    # ACK timeouts: every ACK of a batch is lost until the batch has restarted
+    timeouts = []
+
+    async def time_out(qpn, rounds):
+        model = env.model.qps[qpn]
+        for _ in range(rounds):
+            env.peer.faults.drop_acks[qpn] = -1
+            first = model.next_psn
+            since = len(env.frame_log)
+            for _ in range(2):
+                await env.post(qpn, env.send_wqe(0), ring=False)
+            await env.doorbell(qpn)
+            await env.wait_for(lambda: first_request(env, qpn, first, 0) is not None, f"QP {qpn} batch sent",
+                               budget=40000)
+            armed = first_request(env, qpn, first, 0)
+            last = psn_add(first, 1)
+            await env.wait_for(lambda: [e[4] for e in env.frame_log[since:] if e[2] == qpn].count(last) >= 2,
+                               f"QP {qpn} timeout restart", budget=200000)
+            restart = first_request(env, qpn, first, armed)
+            timeouts.append((qpn, restart - armed - env.model.timeout_cycles(model)))
+
+            # The test answers the replay itself once it is on the wire, because an ACK of a replayed
+            # packet may complete packets that are past check-in and not yet on the wire
+            env.peer.faults.drop_acks.pop(qpn, None)
+            await env.send_record(qpn, last)
+            state = env.qps[qpn]
+            await env.wait_for(lambda: state.completed == state.posted, f"QP {qpn} batch completed",
+                               budget=200000, poll=50)
+
+    # the error QPs keep posting after their error move, and those WQEs are flushed too
+    async def fail(qpn, count):
+        await feed(env, qpn, lambda: env.send_wqe(0), count)
+        await env.wait_for(lambda: env.model.qps[qpn].state == L.QPS_ERROR, f"QP {qpn} error move",
+                           budget=200000)
+        for _ in range(4):
+            await env.post(qpn, env.send_wqe(0))
+
+    per_streamer = 192 if full else 96
+    tasks = [cocotb.start_soon(feed(env, qpn, lambda: env.send_wqe(0), per_streamer)) for qpn in streamers]
+    tasks += [cocotb.start_soon(feed(env, qpn, small_send, per_streamer // 2)) for qpn in naked]
+    tasks += [cocotb.start_soon(feed(env, qpn, lambda: env.send_wqe(0), per_streamer * 2)) for qpn in rnr]
+    tasks += [cocotb.start_soon(time_out(qpn, 6 if full else 3)) for qpn in timed]
+    tasks += [cocotb.start_soon(fail(qpn, 40)) for qpn in failing]
+    for task in tasks:
+        await task
+    await env.wait_done(budget=1_500_000)
+    probe.stop()
+
+    # ports: restart after each NAK, RNR wait and timeout, and the flush after a remote error
+    sequence_waits = []
+    rnr_waits = []
+    for qpn, psn, kind, record, accepted in log.rewinds:
+        restart = first_request(env, qpn, psn, accepted)
+        if restart is None:
+            env.checker.fault(f"QP {qpn}: rewind to 0x{psn:06x} accepted in cycle {accepted}, never restarted")
+            continue
+        if kind == "rnr":
+            delay = math.ceil(rnr_delay_ticks(record.syndrome & 0x1F)) * PRESCALE
+            rnr_waits.append(restart - accepted - delay)
+        else:
+            sequence_waits.append(restart - accepted)
+    flush_waits = []
+    cause_waits = []
+    for qpn, psn, syndrome, accepted in log.errors:
+        flushed = probe.first(qpn, accepted, (L.CST_FLUSHED,))
+        cause = probe.first(qpn, accepted, (NAK_STATUS[syndrome],))
+        if flushed is None or cause is None:
+            env.checker.fault(f"QP {qpn}: remote error NAK at 0x{psn:06x}, no FLUSHED or cause completion after it")
+            continue
+        flush_waits.append(flushed - accepted)
+        cause_waits.append(cause - accepted)
+    if len(log.errors) != len(failing):
+        env.checker.fault(f"{len(log.errors)} remote error moves, expected {len(failing)}")
+
+    frames = [entry for entry in env.frame_log if entry[2] in streamers]
+    start, end = frames[0][0], frames[-1][0]
+    window = [entry for entry in env.frame_log if start <= entry[0] < end]
+    busy = wire_seconds(entry[5] for entry in window) / ((end - start) * CLOCK_PS * 1e-12)
+    env.log.info("streamers: %d zero-length Sends in %d cycles, %d frames of every QP in that time, "
+                 "wire %.1f%% busy", len(frames), end - start, len(window), 100 * busy)
+    env.log.info("sequence error NAK to the first frame at its PSN: %s", summary(sequence_waits))
+    env.log.info("RNR NAK to the restart, less the RNR delay: %s", summary(rnr_waits))
+    env.log.info("earliest ACK deadline to the timeout restart: %s", summary([wait for _, wait in timeouts]))
+    env.log.info("remote error NAK to the cause completion: %s, to the first FLUSHED completion: %s",
+                 summary(cause_waits), summary(flush_waits))
+    wait, record = log.longest_wait
+    env.log.info("longest wait of an ACK or READ_RSP record at the record port: %d cycles (%s), bound %d",
+                 wait, record, RECORD_WAIT_BOUND)
+    if not sequence_waits or not rnr_waits or not timeouts:
+        env.checker.fault(f"{len(sequence_waits)} sequence error rewinds, {len(rnr_waits)} RNR rewinds and "
+                          f"{len(timeouts)} timeouts seen, every kind expected")
+    if wait > RECORD_WAIT_BOUND:
+        env.checker.fault(f"an ACK or READ_RSP record waited {wait} cycles at the record port, "
+                          f"bound {RECORD_WAIT_BOUND}")
+
+    check_restarts(env)
+    await check_counters(env)
+    await env.check_error_log()
+    await env.finish("recovery_under_small_packets")
