@@ -423,8 +423,8 @@ class Env:
         state.completed_slots = state.posted_slots
 
     def fail_payload(self, qpn, index, sge, first_psn):
-        """Payload reads of the SGE return SLVERR. The model moves the QP to error with WQE index
-        as the cause when the first such read returns."""
+        """Payload reads of the SGE return SLVERR. The first such read leaves a report pending with
+        WQE index as the cause, and the model moves the QP at its first completion after that."""
         self.host.error_ranges.append((sge.addr, sge.addr + max(sge.length, 1)))
         self.payload_failures.append((sge.addr, sge.addr + max(sge.length, 1), qpn, index, first_psn))
 
@@ -718,6 +718,7 @@ class Env:
             return
         if state.config.cqn != cq.cqn:
             self.checker.fault(f"completion for QP {cqe.qpn} in CQ {cq.cqn}, its context names CQ {state.config.cqn}")
+        self.model.move_pending(cqe.qpn, self.cycle())
         expected = self.model.expected_completions[cqe.qpn]
         if cqe.status == L.CST_RETRY_EXCEEDED and (not expected or expected[0] != cqe):
             if self.model.timeout_exhausted(cqe.qpn, self.cycle()):

@@ -315,6 +315,7 @@ class QpModel:
     copies: list = field(default_factory=list)         # PSNs of sequence error NAK copies dropped
     most_reads: int = 0
     acked_at_modify: set = field(default_factory=set)   # WQEs that may complete SUCCESS or FLUSHED
+    read_error: tuple = None                            # (WQE index, log PSN) of a report not yet moved
 
 
 @dataclass
@@ -913,13 +914,29 @@ class RequesterModel:
         return flushed
 
     def fail_payload(self, qpn, index, first_psn, cycle):
-        """A payload read of WQE index returned an error."""
+        """A payload read of WQE index returned an error. The report stays pending until the QP's
+        error move, and a second report of the QP is dropped meanwhile."""
         qp = self.qps[qpn]
+        if qp.state == QPS_RTS and qp.read_error is None:
+            qp.read_error = (index, first_psn)
+
+    def move_pending(self, qpn, cycle):
+        """A completion of the QP is taken as the sign that its pending read error has been moved.
+        Records of the QP that race the move are not modelled, so tests keep them apart."""
+        qp = self.qps.get(qpn)
+        if qp is None or qp.read_error is None:
+            return
+        index, first_psn = qp.read_error
+        qp.read_error = None
         if qp.state == QPS_RTS:
             self._error(qp, CST_LOCAL_ACCESS, index, 0, first_psn, cycle)
 
     def modify(self, qpn, state, cycle):
         qp = self.qps[qpn]
+
+        # a move out of RTS drops a pending read error, and a reset discards it
+        if state in (QPS_ERROR, QPS_RESET):
+            qp.read_error = None
         if state == QPS_ERROR and qp.state != QPS_ERROR:
             # a retransmission already past check-in still leaves after the move
             rewind = (qp.rewind_psn, qp.rewind_kind)
