@@ -282,3 +282,119 @@ async def test_recovery_under_small_packets(dut):
     await check_counters(env)
     await env.check_error_log()
     await env.finish("recovery_under_small_packets")
+
+
+# -----------------------------------------------------------------------------
+# Second payload read error after a context rewrite
+# -----------------------------------------------------------------------------
+
+
+def statuses(env, qpn, since=0):
+    return [(cqe.wqe_idx, cqe.status) for _, cqe in env.completion_cycles[since:] if cqe.qpn == qpn]
+
+
+@cocotb.test()
+async def test_read_error_after_rewrite(dut):
+    """QP 40 fails a payload read while sixteen QPs numbered below it fail theirs, so its report
+    waits behind their error moves. Software resets and writes QP 40 before its turn, and a later
+    WQE of the new context fails a read too. Only the second failure moves QP 40 to error."""
+    env = Env(dut, seed=1710, mac="ready")
+    await env.start()
+    target = 40
+    others = list(range(1, 17))
+    for qpn in others + [target]:
+        await env.add_qp(qpn, pmtu=3, ring_log_size=4)
+    await env.mark_setup_done()
+    probe = CompletionProbe(env)
+
+    # every QP's first WQE fails its payload read
+    wanted = {}
+    for qpn in others:
+        bad = env.buffer(500, offset=env.rng.randrange(64))
+        failed = await env.post(qpn, env.send_wqe(500, sges=[bad]), ring=False)
+        env.fail_payload(qpn, failed, bad, env.qps[qpn].config.psn)
+        after = await env.post(qpn, env.send_wqe(100), ring=False)
+        wanted[qpn] = [(failed, L.CST_LOCAL_ACCESS), (after, L.CST_FLUSHED)]
+    first_bad = env.buffer(500, offset=9)
+    first_failed = await env.post(target, env.send_wqe(500, sges=[first_bad]), ring=False)
+    env.fail_payload(target, first_failed, first_bad, env.qps[target].config.psn)
+
+    # the new context waits in QP_DATA, so that the commands can follow the failure at once
+    old = env.qps[target].config
+    fresh = dict(vars(old))
+    del fresh["qpn"]
+    fresh.update(psn=env.rng.randrange(1 << 24), wqe_idx=0,
+                 ring_base=env.host.allocator.take(64 * old.ring_slots, align=4096))
+    await env.write_qp(L.QpConfig(qpn=target, **fresh), command=False)
+
+    reported = cocotb.triggers.Event()
+
+    def on_error(arid, addr):
+        if first_bad.addr <= addr < first_bad.addr + first_bad.length:
+            reported.set()
+
+    env.host.error_observers.append(on_error)
+    for qpn in others + [target]:
+        await env.doorbell(qpn)
+    await reported.wait()
+    report_cycle = env.cycle()
+
+    # The report must reach the retransmit unit before QP_CMD is written, because a report that
+    # arrives while the command is busy may be kept. The failed packet's last beats return within
+    # 20 cycles of its first, and the report follows them.
+    await ClockCycles(dut.clk, 64)
+
+    # evidence that the report is still pending when QP_CMD is written
+    def moved_others():
+        return sum(1 for _, qpn, _, status in probe.writes if qpn in others and status == L.CST_LOCAL_ACCESS)
+
+    target_writes = [entry for entry in probe.writes if entry[1] == target]
+    env.log.info("QP %d: read error in cycle %d, MODIFY to RESET written from cycle %d with %d completions of "
+                 "QP %d written and %d of the %d other QPs' error completions written", target, report_cycle,
+                 env.cycle(), len(target_writes), target, moved_others(), len(others))
+    if target_writes or moved_others() == len(others):
+        env.checker.fault("the other QPs' error moves were done or QP 40 completed before the commands, so the "
+                          "case was not reached")
+    await env.modify_qp(target, L.QPS_RESET)
+    env.log.info("QP %d: MODIFY to RESET done in cycle %d, WRITE written", target, env.cycle())
+    await env.qp_command(target, L.QP_CMD_WRITE)
+    target_writes = [entry for entry in probe.writes if entry[1] == target]
+    env.log.info("QP %d: WRITE done in cycle %d with %d completions of QP %d written and %d of the other QPs' "
+                 "error completions written", target, env.cycle(), len(target_writes), target, moved_others())
+    if target_writes:
+        env.checker.fault(f"QP {target} wrote completions {target_writes} for the report that its reset discards")
+
+    # the new context: two Sends that the silent peer leaves unacknowledged, a failing Send and one more
+    await env.new_qp(target, **fresh)
+    env.peer.faults.dead.add(target)
+    since = len(env.completion_cycles)
+    base = fresh["psn"]
+    indices = [await env.post(target, env.send_wqe(300, pieces=2), ring=False) for _ in range(2)]
+    second_bad = env.buffer(700, offset=3)
+    second_failed = await env.post(target, env.send_wqe(700, sges=[second_bad]), ring=False)
+    env.fail_payload(target, second_failed, second_bad, psn_add(base, 2))
+    indices += [second_failed, await env.post(target, env.send_wqe(60, inline=True), ring=False)]
+    await env.doorbell(target)
+    await env.wait_done(budget=100000)
+    probe.stop()
+
+    for qpn, entries in wanted.items():
+        if statuses(env, qpn) != entries:
+            env.checker.fault(f"QP {qpn}: completions {statuses(env, qpn)}, expected {entries}")
+    expected = [(indices[0], L.CST_FLUSHED), (indices[1], L.CST_FLUSHED), (second_failed, L.CST_LOCAL_ACCESS),
+                (indices[3], L.CST_FLUSHED)]
+    seen = statuses(env, target, since)
+    env.log.info("QP %d after the WRITE: completions %s, expected %s", target, seen, expected)
+    if seen != expected:
+        env.checker.fault(f"QP {target}: completions {seen} after the WRITE, expected {expected}")
+    sent = [psn for _, _, psn in env.requests(target)]
+    if sent != [base, psn_add(base, 1)]:
+        env.checker.fault(f"QP {target} sent PSNs {[hex(p) for p in sent]} after the WRITE, expected the two Sends")
+    word = await env.read(L.err_qp_register(L.CST_LOCAL_ACCESS))
+    psn = await env.read(L.err_psn_register(L.CST_LOCAL_ACCESS))
+    env.log.info("ERR1_QP 0x%08x, ERR1_PSN 0x%06x", word, psn)
+    await env.check_error_log()
+    state = L.qpc_field(await env.read_qp(target), "state")
+    if state != L.QPS_ERROR:
+        env.checker.fault(f"QP {target}: READ returns state {state}, expected ERROR")
+    await env.finish("read_error_after_rewrite")
