@@ -10,9 +10,10 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb import layouts as L
 from tb.env import CLOCK_PS, Env, full_size
-from tb.model import NAK_STATUS, REQUEST_OPCODES, psn_add, rnr_delay_ticks
-from tb.records import check_counters, check_restarts
-from tb.system import LossyLink, high, wire_seconds
+from tb.host import ReadTiming
+from tb.model import NAK_STATUS, REQUEST_OPCODES, RESPONSE_OPCODES, psn_add, rnr_delay_ticks
+from tb.records import check_counters, check_restarts, requests_between
+from tb.system import REC_READY, LossyLink, PortProbe, high, wire_seconds
 
 PRESCALE = 16
 
@@ -398,3 +399,124 @@ async def test_read_error_after_rewrite(dut):
     if state != L.QPS_ERROR:
         env.checker.fault(f"QP {target}: READ returns state {state}, expected ERROR")
     await env.finish("read_error_after_rewrite")
+
+
+# -----------------------------------------------------------------------------
+# Build commands under full request load
+# -----------------------------------------------------------------------------
+
+# Request packets that may leave between a build command's acceptance and its first response
+# packet, less the terms that depend on earlier commands and the record input
+AHEAD_BASE = 46
+AHEAD_PER_LONG_READ = 7
+SHORT_READ = 256
+
+
+def response_starts(env, commands):
+    """First-beat cycles of each command's response packets, given in the order they left."""
+    frames = [entry[0] for entry in env.frame_log if entry[3] in RESPONSE_OPCODES]
+    starts = []
+    position = 0
+    for command in commands:
+        starts.append(frames[position:position + len(command.packets)])
+        position += len(command.packets)
+    return starts
+
+
+@cocotb.test()
+async def test_builds_under_request_load(dut):
+    """ACK and Read response build commands, alone and in bursts, while 16 QPs keep Writes and
+    Sends waiting for grants, MAC at 100 Gb/s. Every command's response leaves in order and within
+    the stated count of request packets after its acceptance."""
+    full = full_size()
+    env = Env(dut, seed=1720, mac="100g", peer_delay=60, timing=ReadTiming(latency=40, jitter=40,
+                                                                            reorder="random"))
+    await env.start()
+    qpns = list(range(200, 216))
+    for qpn in qpns:
+        await env.add_qp(qpn, pmtu=env.rng.choice([1, 2, 3]), ring_log_size=6, cqn=qpn % 4)
+    await env.mark_setup_done()
+    probe = PortProbe(dut, env.cycle)
+    probe.start()
+
+    # the record accepted before each one
+    accepted = []
+    env.records.listeners.append(lambda pending: accepted.append(pending))
+
+    def request_wqe(qpn):
+        mtu = env.qps[qpn].config.mtu
+        length = env.rng.choice([0, env.rng.randrange(1, 64), env.rng.randrange(1, 3 * mtu)])
+        if env.rng.random() < 0.5:
+            return env.write_wqe(length, pieces=env.rng.randrange(1, 3), offset=env.rng.randrange(64))
+        return env.send_wqe(length, pieces=env.rng.randrange(1, 3), offset=env.rng.randrange(64))
+
+    commands = []
+
+    async def build():
+        rounds = 80 if full else 40
+        for _ in range(rounds):
+            await ClockCycles(dut.clk, env.rng.randrange(0, 400))
+            for _ in range(env.rng.choice([1, 1, 2, 4, 8])):
+                qpn = env.rng.choice(qpns)
+                psn = env.rng.randrange(1 << 24)
+                if env.rng.random() < 0.5:
+                    commands.append(await env.responder.build_ack(qpn, psn, env.rng.randrange(1 << 24)))
+                    continue
+                mtu = env.qps[qpn].config.mtu
+                length = env.rng.choice([0, env.rng.randrange(1, SHORT_READ + 1),
+                                         env.rng.randrange(SHORT_READ + 1, 3 * mtu + 1)])
+                source = env.buffer(length, offset=env.rng.randrange(64))
+                commands.append(await env.responder.build_read(qpn, psn, env.rng.randrange(1 << 24), source.addr,
+                                                               length, source.lkey))
+
+    per_qp = 96 if full else 48
+    builder = cocotb.start_soon(build())
+    feeders = [cocotb.start_soon(feed(env, qpn, lambda qpn=qpn: request_wqe(qpn), per_qp, batch=8))
+               for qpn in qpns]
+    await builder
+    for feeder in feeders:
+        await feeder
+    await env.wait_done(budget=2_000_000)
+    probe.stop()
+
+    # requests ahead of each response against the bound's terms at the acceptance
+    order = {id(pending): position for position, pending in enumerate(accepted)}
+    starts = response_starts(env, commands)
+    worst = (0, None)
+    most = 0
+    for index, command in enumerate(commands):
+        taken = command.pending.accept_cycle
+        if not starts[index]:
+            env.checker.fault(f"build command {index} left no response packet")
+            continue
+        ahead = requests_between(env, taken, starts[index][0])
+        earlier = [(other, cycles) for other, cycles in zip(commands[:index], starts[:index])]
+        unsent = [sum(1 for cycle in cycles if cycle >= taken) for _, cycles in earlier]
+        r_term = sum(unsent)
+        c_term = sum(1 for count in unsent if count)
+        m_term = sum(1 for other, cycles in earlier if other.is_read and cycles and cycles[0] >= taken
+                     and sum(len(packet.payload) for packet in other.packets) > SHORT_READ)
+        w_term = 0
+        position = order[id(command.pending)]
+        if position and accepted[position - 1].record.rtype in (L.REC_ACK, L.REC_READ_RSP):
+            flags = probe.flags
+            offset = taken - probe.first
+            w_term = next((step for step in range(1, len(flags) - offset)
+                           if flags[offset + step] & REC_READY), len(flags) - offset)
+        bound = AHEAD_BASE + r_term + c_term + AHEAD_PER_LONG_READ * m_term + w_term
+        most = max(most, ahead)
+        if ahead - (bound - AHEAD_BASE) > worst[0] or worst[1] is None:
+            worst = (ahead - (bound - AHEAD_BASE), (index, ahead, r_term, c_term, m_term, w_term))
+        if ahead > bound:
+            env.checker.fault(f"build command {index} (QP {command.qpn}): {ahead} request packets between its "
+                              f"acceptance in cycle {taken} and its first response in cycle {starts[index][0]}, "
+                              f"bound {bound} (R {r_term}, C {c_term}, M {m_term}, W {w_term})")
+
+    reads = sum(1 for command in commands if command.is_read)
+    env.log.info("%d build commands (%d Read responses, %d response packets) beside %d request packets",
+                 len(commands), reads, env.responder.frames, env.request_frames)
+    index, ahead, r_term, c_term, m_term, w_term = worst[1]
+    env.log.info("most request packets ahead of a response: %d; largest count less the R, C, 7M and W terms: %d "
+                 "against %d (command %d: %d ahead, R %d, C %d, M %d, W %d)", most, worst[0], AHEAD_BASE, index,
+                 ahead, r_term, c_term, m_term, w_term)
+    await env.finish("builds_under_request_load")
