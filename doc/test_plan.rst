@@ -171,6 +171,19 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 |                                                        | each cross a 512-byte block, longest hold        |
 |                                                        | reported                                         |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_contention::``                            | sequence error, RNR and remote error NAKs and    |
+| ``test_recovery_under_small_packets``                  | ACK timeouts beside zero-length Sends on 32 QPs  |
+|                                                        | at the MAC's packet rate, port waits reported    |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_contention::``                            | a payload read error kept pending behind 16      |
+| ``test_read_error_after_rewrite``                      | other QPs' error moves across a MODIFY to RESET  |
+|                                                        | and a WRITE, then a second failure on a later    |
+|                                                        | WQE                                              |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_contention::``                            | ACK and Read response build commands beside full |
+| ``test_builds_under_request_load``                     | request load on 16 QPs, response order and the   |
+|                                                        | request packets ahead of each response           |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_cover::test_stale_response_after_replay`` | a stale Read response ignored after a replay     |
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
