@@ -518,8 +518,13 @@ async def test_builds_under_request_load(dut):
                               f"bound {bound} (R {r_term}, C {c_term}, M {m_term}, W {w_term})")
 
     reads = sum(1 for command in commands if command.is_read)
-    env.log.info("%d build commands (%d Read responses, %d response packets) beside %d request packets",
-                 len(commands), reads, env.responder.frames, env.request_frames)
+    last_request = max(entry[0] for entry in env.frame_log if entry[3] in REQUEST_OPCODES)
+    loaded = sum(1 for command in commands if command.pending.accept_cycle < last_request)
+    env.log.info("%d build commands (%d Read responses, %d response packets) beside %d request packets, %d of the "
+                 "commands accepted before the last request left", len(commands), reads, env.responder.frames,
+                 env.request_frames, loaded)
+    if loaded < len(commands) * 3 // 4:
+        env.checker.fault(f"only {loaded} of {len(commands)} build commands met request load")
     index, ahead, r_term, c_term, m_term, w_term = worst[1]
     env.log.info("most request packets ahead of a response: %d; largest count less the R, C, 7M and W terms: %d "
                  "against %d (command %d: %d ahead, R %d, C %d, M %d, W %d)", most, worst[0], AHEAD_BASE, index,
