@@ -6,7 +6,7 @@ import math
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 from tb import layouts as L
 from tb.env import CLOCK_PS, Env, full_size
@@ -267,7 +267,8 @@ async def test_recovery_under_small_packets(dut):
                  "wire %.1f%% busy", len(frames), end - start, len(window), 100 * busy)
     env.log.info("sequence error NAK to the first frame at its PSN: %s", summary(sequence_waits))
     env.log.info("RNR NAK to the restart, less the RNR delay: %s", summary(rnr_waits))
-    env.log.info("earliest ACK deadline to the timeout restart: %s", summary([wait for _, wait in timeouts]))
+    env.log.info("ACK timeout, counted from the batch's first frame, to the restart: %s",
+                 summary([wait for _, wait in timeouts]))
     env.log.info("remote error NAK to the cause completion: %s, to the first FLUSHED completion: %s",
                  summary(cause_waits), summary(flush_waits))
     wait, record = log.longest_wait
@@ -326,7 +327,7 @@ async def test_read_error_after_rewrite(dut):
                  ring_base=env.host.allocator.take(64 * old.ring_slots, align=4096))
     await env.write_qp(L.QpConfig(qpn=target, **fresh), command=False)
 
-    reported = cocotb.triggers.Event()
+    reported = Event()
 
     def on_error(arid, addr):
         if first_bad.addr <= addr < first_bad.addr + first_bad.length:
@@ -339,9 +340,13 @@ async def test_read_error_after_rewrite(dut):
     report_cycle = env.cycle()
 
     # The report must reach the retransmit unit before QP_CMD is written, because a report that
-    # arrives while the command is busy may be kept. The failed packet's last beats return within
-    # 20 cycles of its first, and the report follows them.
-    await ClockCycles(dut.clk, 64)
+    # arrives while the command is busy may be kept. It follows the failed packet's last read beat.
+    def reading():
+        return any(first_bad.addr - 32 < burst.addr < first_bad.addr + first_bad.length
+                   for burst in env.host.pending)
+
+    await env.wait_for(lambda: not reading(), "the failed packet's reads returned", budget=2000, poll=1)
+    await ClockCycles(dut.clk, 32)
 
     # evidence that the report is still pending when QP_CMD is written
     def moved_others():
@@ -352,8 +357,8 @@ async def test_read_error_after_rewrite(dut):
                  "QP %d written and %d of the %d other QPs' error completions written", target, report_cycle,
                  env.cycle(), len(target_writes), target, moved_others(), len(others))
     if target_writes or moved_others() == len(others):
-        env.checker.fault("the other QPs' error moves were done or QP 40 completed before the commands, so the "
-                          "case was not reached")
+        env.checker.fault(f"the other QPs' error moves were done or QP {target} completed before the "
+                          "commands, so the case was not reached")
     await env.modify_qp(target, L.QPS_RESET)
     env.log.info("QP %d: MODIFY to RESET done in cycle %d, WRITE written with PSN 0x%06x (was 0x%06x)", target,
                  env.cycle(), fresh["psn"], old.psn)
