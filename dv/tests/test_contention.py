@@ -288,6 +288,9 @@ async def test_recovery_under_small_packets(dut):
 # Second payload read error after a context rewrite
 # -----------------------------------------------------------------------------
 
+# Cycles between the end of a MODIFY to RESET and the WRITE that follows it
+RESET_SETTLE = 64
+
 
 def statuses(env, qpn, since=0):
     return [(cqe.wqe_idx, cqe.status) for _, cqe in env.completion_cycles[since:] if cqe.qpn == qpn]
@@ -295,13 +298,13 @@ def statuses(env, qpn, since=0):
 
 @cocotb.test()
 async def test_read_error_after_rewrite(dut):
-    """QP 40 fails a payload read while sixteen QPs numbered below it fail theirs, so its report
-    waits behind their error moves. Software resets and writes QP 40 before its turn, and a later
+    """QP 40 fails a payload read while 24 QPs numbered below it fail theirs, so its report waits
+    behind their error moves. Software resets and writes QP 40 before its turn, and a later
     WQE of the new context fails a read too. Only the second failure moves QP 40 to error."""
     env = Env(dut, seed=1710, mac="ready")
     await env.start()
     target = 40
-    others = list(range(1, 17))
+    others = list(range(1, 25))
     for qpn in others + [target]:
         await env.add_qp(qpn, pmtu=3, ring_log_size=4)
     await env.mark_setup_done()
@@ -360,8 +363,12 @@ async def test_read_error_after_rewrite(dut):
         env.checker.fault(f"the other QPs' error moves were done or QP {target} completed before the "
                           "commands, so the case was not reached")
     await env.modify_qp(target, L.QPS_RESET)
-    env.log.info("QP %d: MODIFY to RESET done in cycle %d, WRITE written with PSN 0x%06x (was 0x%06x)", target,
-                 env.cycle(), fresh["psn"], old.psn)
+    env.log.info("QP %d: MODIFY to RESET done in cycle %d", target, env.cycle())
+
+    # a WRITE at once after the reset meets another fault, which its own test covers
+    await ClockCycles(dut.clk, RESET_SETTLE)
+    env.log.info("QP %d: WRITE written in cycle %d with PSN 0x%06x (was 0x%06x), %d of the other QPs' error "
+                 "completions written", target, env.cycle(), fresh["psn"], old.psn, moved_others())
     await env.qp_command(target, L.QP_CMD_WRITE)
     target_writes = [entry for entry in probe.writes if entry[1] == target]
     env.log.info("QP %d: WRITE done in cycle %d with %d completions of QP %d written and %d of the other QPs' "
@@ -409,6 +416,48 @@ async def test_read_error_after_rewrite(dut):
         if state != L.QPS_ERROR:
             env.checker.fault(f"QP {qpn}: READ returns state {state}, expected ERROR")
     await env.finish("read_error_after_rewrite")
+
+
+@cocotb.test()
+@cocotb.parametrize(step=[100, 5000])
+async def test_write_at_reset_end(dut, step):
+    """A QP with an unacknowledged Send is reset, and its context is written with a PSN step further
+    on as soon as QP_CMD_STATUS.busy clears. The reset returns the Send's credit alone, and the QP
+    sends afresh from the new PSN."""
+    env = Env(dut, seed=1730 + step, mac="ready")
+    await env.start()
+    qpn = 40
+    await env.add_qp(qpn, pmtu=3, ring_log_size=4)
+    await env.mark_setup_done()
+    env.peer.faults.dead.add(qpn)
+    await env.post(qpn, env.send_wqe(500))
+    await env.wait_for(lambda: env.model.qps[qpn].sent_packets == 1, "the Send on the wire")
+    await ClockCycles(dut.clk, 100)
+    credits = await env.read(L.REG_CREDIT_FREE)
+
+    # the new context waits in QP_DATA, so that the WRITE follows the reset at once
+    old = env.qps[qpn].config
+    fresh = dict(vars(old))
+    del fresh["qpn"]
+    fresh.update(psn=psn_add(old.psn, step), wqe_idx=0,
+                 ring_base=env.host.allocator.take(64 * old.ring_slots, align=4096))
+    await env.write_qp(L.QpConfig(qpn=qpn, **fresh), command=False)
+    await env.modify_qp(qpn, L.QPS_RESET)
+    reset_cycle = env.cycle()
+    await env.qp_command(qpn, L.QP_CMD_WRITE)
+    env.log.info("CREDIT_FREE %d with the Send unacknowledged, MODIFY to RESET done in cycle %d, WRITE with PSN "
+                 "0x%06x (was 0x%06x) done in cycle %d", credits, reset_cycle, fresh["psn"], old.psn, env.cycle())
+
+    await env.new_qp(qpn, **fresh)
+    index = await env.post(qpn, env.send_wqe(100))
+    await env.wait_done(budget=20000)
+    if statuses(env, qpn) != [(index, L.CST_SUCCESS)]:
+        env.checker.fault(f"QP {qpn}: completions {statuses(env, qpn)}, expected WQE {index} SUCCESS alone")
+    sent = [psn for _, _, psn in env.requests(qpn)]
+    if sent != [old.psn, fresh["psn"]]:
+        env.checker.fault(f"QP {qpn} sent PSNs {[hex(p) for p in sent]}, expected 0x{old.psn:06x} and "
+                          f"0x{fresh['psn']:06x}")
+    await env.finish(f"write_at_reset_end_{step}")
 
 
 # -----------------------------------------------------------------------------
