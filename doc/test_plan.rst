@@ -183,6 +183,10 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 |                                                        | and a WRITE, then a second failure on a later    |
 |                                                        | WQE                                              |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_contention::test_write_at_reset_end``     | a context WRITE as soon as a MODIFY to RESET of  |
+|                                                        | a QP with an unacknowledged packet ends, credits |
+|                                                        | back to 4,096                                    |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_contention::``                            | ACK and Read response build commands beside full |
 | ``test_builds_under_request_load``                     | request load on 16 QPs, response order and the   |
 |                                                        | request packets ahead of each response           |
