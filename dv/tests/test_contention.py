@@ -543,6 +543,7 @@ async def test_builds_under_request_load(dut):
     starts = response_starts(env, commands)
     worst = (0, None)
     most = 0
+    long_reads = 0
     for index, command in enumerate(commands):
         taken = command.pending.accept_cycle
         if not starts[index]:
@@ -564,6 +565,8 @@ async def test_builds_under_request_load(dut):
                            if flags[offset + step] & REC_READY), len(flags) - offset)
         bound = AHEAD_BASE + r_term + c_term + AHEAD_PER_LONG_READ * m_term + w_term
         most = max(most, ahead)
+        if command.is_read and sum(len(packet.payload) for packet in command.packets) > SHORT_READ:
+            long_reads = max(long_reads, ahead - (bound - AHEAD_BASE))
         if ahead - (bound - AHEAD_BASE) > worst[0] or worst[1] is None:
             worst = (ahead - (bound - AHEAD_BASE), (index, ahead, r_term, c_term, m_term, w_term))
         if ahead > bound:
@@ -581,6 +584,7 @@ async def test_builds_under_request_load(dut):
         env.checker.fault(f"only {loaded} of {len(commands)} build commands met request load")
     index, ahead, r_term, c_term, m_term, w_term = worst[1]
     env.log.info("most request packets ahead of a response: %d; largest count less the R, C, 7M and W terms: %d "
-                 "against %d (command %d: %d ahead, R %d, C %d, M %d, W %d)", most, worst[0], AHEAD_BASE, index,
-                 ahead, r_term, c_term, m_term, w_term)
+                 "against %d (command %d: %d ahead, R %d, C %d, M %d, W %d), %d for a Read response over %d "
+                 "bytes", most, worst[0], AHEAD_BASE, index, ahead, r_term, c_term, m_term, w_term, long_reads,
+                 SHORT_READ)
     await env.finish("builds_under_request_load")
