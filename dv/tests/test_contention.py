@@ -483,12 +483,14 @@ def response_starts(env, commands):
 
 
 @cocotb.test()
-async def test_builds_under_request_load(dut):
+@cocotb.parametrize(load=["mixed", "zero"])
+async def test_builds_under_request_load(dut, load):
     """ACK and Read response build commands, alone and in bursts, while 16 QPs keep Writes and
     Sends waiting for grants, MAC at 100 Gb/s. Every command's response leaves in order and within
-    the stated count of request packets after its acceptance."""
+    the stated count of request packets after its acceptance. The zero-length load fills every place
+    of the pipeline with request packets."""
     full = full_size()
-    env = Env(dut, seed=1720, mac="100g", peer_delay=60, timing=ReadTiming(latency=40, jitter=40,
+    env = Env(dut, seed=1720 if load == "mixed" else 1721, mac="100g", peer_delay=60, timing=ReadTiming(latency=40, jitter=40,
                                                                             reorder="random"))
     await env.start()
     qpns = list(range(200, 216))
@@ -503,6 +505,8 @@ async def test_builds_under_request_load(dut):
     env.records.listeners.append(lambda pending: accepted.append(pending))
 
     def request_wqe(qpn):
+        if load == "zero":
+            return env.send_wqe(0)
         mtu = env.qps[qpn].config.mtu
         length = env.rng.choice([0, env.rng.randrange(1, 64), env.rng.randrange(1, 3 * mtu)])
         if env.rng.random() < 0.5:
@@ -528,7 +532,7 @@ async def test_builds_under_request_load(dut):
                 commands.append(await env.responder.build_read(qpn, psn, env.rng.randrange(1 << 24), source.addr,
                                                                length, source.lkey))
 
-    per_qp = 96 if full else 48
+    per_qp = (96 if full else 48) * (4 if load == "zero" else 1)
     builder = cocotb.start_soon(build())
     feeders = [cocotb.start_soon(feed(env, qpn, lambda qpn=qpn: request_wqe(qpn), per_qp, batch=8))
                for qpn in qpns]
@@ -587,4 +591,4 @@ async def test_builds_under_request_load(dut):
                  "against %d (command %d: %d ahead, R %d, C %d, M %d, W %d), %d for a Read response over %d "
                  "bytes", most, worst[0], AHEAD_BASE, index, ahead, r_term, c_term, m_term, w_term, long_reads,
                  SHORT_READ)
-    await env.finish("builds_under_request_load")
+    await env.finish(f"builds_under_request_load_{load}")
