@@ -490,8 +490,8 @@ async def test_builds_under_request_load(dut, load):
     the stated count of request packets after its acceptance. The zero-length load fills every place
     of the pipeline with request packets."""
     full = full_size()
-    env = Env(dut, seed=1720 if load == "mixed" else 1721, mac="100g", peer_delay=60, timing=ReadTiming(latency=40, jitter=40,
-                                                                            reorder="random"))
+    timing = ReadTiming(latency=40, jitter=40, reorder="random")
+    env = Env(dut, seed=1720 if load == "mixed" else 1721, mac="100g", peer_delay=60, timing=timing)
     await env.start()
     qpns = list(range(200, 216))
     for qpn in qpns:
@@ -500,7 +500,7 @@ async def test_builds_under_request_load(dut, load):
     probe = PortProbe(dut, env.cycle)
     probe.start()
 
-    # the record accepted before each one
+    # records in the order accepted, for the W term
     accepted = []
     env.records.listeners.append(lambda pending: accepted.append(pending))
 
@@ -554,7 +554,7 @@ async def test_builds_under_request_load(dut, load):
             env.checker.fault(f"build command {index} left no response packet")
             continue
         ahead = requests_between(env, taken, starts[index][0])
-        earlier = [(other, cycles) for other, cycles in zip(commands[:index], starts[:index])]
+        earlier = list(zip(commands[:index], starts[:index]))
         unsent = [sum(1 for cycle in cycles if cycle >= taken) for _, cycles in earlier]
         r_term = sum(unsent)
         c_term = sum(1 for count in unsent if count)
