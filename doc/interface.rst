@@ -322,7 +322,24 @@ A command holds the QP: the scheduler stops granting it and the command waits un
 have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is written, and a READ overwrites
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
-A QP sends only in RTS. INT_STATUS.CMD_DONE is set at the clock edge at which busy clears.
+A QP sends only in RTS.
+
+A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
+the command, and the QP stays held until then. The retransmit unit applies the command at the following
+points:
+
+- A MODIFY to ERROR or RESET, at the end of its error or reset move of the QP (section 10). The move starts
+  only when no recovery of another QP holds the unit, and then waits for the QP's own hold, so the command
+  stays busy through any recovery under way.
+- A WRITE or a MODIFY to INIT, RTR or RTS, when the unit's QP table takes the new values, which happens once
+  the unit's record pipeline is empty.
+
+The hold is released and busy clears two cycles after that point, and INT_STATUS.CMD_DONE is set at the clock
+edge at which busy clears. A command started after busy has cleared therefore finds the previous one applied
+in every unit. In particular, a WRITE that follows a MODIFY to RESET of the same QP always comes after the
+reset move, so the packets it lets the QP send are tracked and completed as those of a new QP. A recovery can
+wait while a completion waits for a full CQ (section 10.4), so a command can stay busy until software frees
+CQ entries, and software must keep serving its CQs while it polls busy.
 
 5.3 Interrupts
 --------------
@@ -897,7 +914,7 @@ the block follows.
   expiry of the delay only unblocks the QP, and no ACK timeout is armed while it waits.
 - After a rewind the hold is released only once the prefetch unit has applied the flush.
 - For a MODIFY to ERROR the retransmit unit takes its own hold after the registers' hold, so queued issue
-  records are applied before the error move.
+  records are applied before the error move. The registers keep their hold until the move has ended.
 
 10.1 Replay and the Read limit
 ------------------------------
@@ -1100,10 +1117,15 @@ The following table states the outcome wherever two requests can meet on one QP,
 +-----------------------------------------------+---------------------------------------------------+
 | QP command and traffic on the same QP         | the command waits for its hold acknowledgement    |
 +-----------------------------------------------+---------------------------------------------------+
+| two QP commands                               | the second starts after the retransmit unit has   |
+|                                               | applied the first (section 5.2)                   |
++-----------------------------------------------+---------------------------------------------------+
 | packets of different QPs                      | leave in grant order                              |
 +-----------------------------------------------+---------------------------------------------------+
-| build commands and request grants             | alternate when both wait; build commands leave in |
-|                                               | the order received                                |
+| build commands and request grants             | a response packet and a request grant take turns  |
+|                                               | whenever both can be issued; build commands are   |
+|                                               | sent in the order accepted, all packets of one    |
+|                                               | before the next; bound in section 11.1            |
 +-----------------------------------------------+---------------------------------------------------+
 | issue record and ACK record of one QP         | every issue record already sent is applied before |
 |                                               | the next ACK record                               |
@@ -1120,6 +1142,75 @@ The following table states the outcome wherever two requests can meet on one QP,
 | software CI write and a completion to the     | the completion sees the CI before or after the    |
 | same CQ                                       | write; either is correct                          |
 +-----------------------------------------------+---------------------------------------------------+
+
+11.1 Request packets ahead of a response
+----------------------------------------
+
+Packets leave the frame output in the order in which the segmenter issues them. The segmenter issues at most
+one packet per cycle, either the next packet of the oldest build command or the next request grant, and the
+two take turns whenever both can be issued. Between the acceptance of a build command on the record input
+and the acceptance of the first beat of its first response packet on the frame output, the first beats of at
+most ``46 + R + C + 7M + W`` request packets are accepted. The terms are counted at the cycle of acceptance
+and are listed in the following table.
+
++------+-------------------------------------------------------------------------------------------------+
+| Term | Count                                                                                           |
++======+=================================================================================================+
+| R    | response packets of earlier build commands whose first beat has not been accepted               |
++------+-------------------------------------------------------------------------------------------------+
+| C    | earlier build commands with at least one such packet                                            |
++------+-------------------------------------------------------------------------------------------------+
+| M    | earlier BUILD_RD commands longer than 256 bytes whose first beat has not been accepted          |
++------+-------------------------------------------------------------------------------------------------+
+| W    | cycles after the acceptance until ``tready`` of the record input is next high, if the record    |
+|      | accepted just before the command is an ACK or READ_RSP record, and 0 otherwise                  |
++------+-------------------------------------------------------------------------------------------------+
+
+The bound is the sum of the request packets that can come ahead of the response at each step, given in the
+following table.
+
++-----------------------------------------------------------------------------------------+----------+
+| Step                                                                                    | Packets  |
++=========================================================================================+==========+
+| granted before the acceptance and not yet begun (pipeline table below)                  | 40       |
++-----------------------------------------------------------------------------------------+----------+
+| command passed from the record input to an idle response stage (five cycles), and the   | 6        |
+| grant in turn ahead of its first packet                                                 |          |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in turn ahead of every earlier response packet                                | R        |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in the cycle that loads the next command from the response queue              | C        |
++-----------------------------------------------------------------------------------------+----------+
+| grants while a BUILD_RD command over 256 bytes waits for the MTU from the context of    | 7M       |
+| its first packet, limited by the eight context slots, one of which that packet holds    |          |
++-----------------------------------------------------------------------------------------+----------+
+| grants while the command waits at the record input behind an ACK or READ_RSP record,    | W        |
+| which happens only while the retransmit unit's ACK queue is full                        |          |
++-----------------------------------------------------------------------------------------+----------+
+
+A packet that has been granted is held at one of the places in the following table until its first beat is
+accepted. Each place counts request and response packets together, and a packet's payload reads in the
+payload DMA belong to a packet counted by its header.
+
++---------------------------------------------------------------+---------+--------------------------------+
+| Place                                                         | Packets | Limit                          |
++===============================================================+=========+================================+
+| segmenter, grant to Decide                                    | 8       | context slots                  |
++---------------------------------------------------------------+---------+--------------------------------+
+| segmenter, Decide to the header output                        | 8       | two Decide stages, side queue  |
+|                                                               |         | (4), header FIFO (2)           |
++---------------------------------------------------------------+---------+--------------------------------+
+| header builder                                                | 4       | input buffer (2), two stages   |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, header beats not yet merged                           | 2       | header input buffer (2 beats)  |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, from the merge until the frame FIFO starts the frame  | 16      | frame count of the FIFO        |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, started and first beat not accepted                   | 2       | output buffer (4 beats),       |
+|                                                               |         | frames of at least two beats   |
++---------------------------------------------------------------+---------+--------------------------------+
+| total                                                         | 40      |                                |
++---------------------------------------------------------------+---------+--------------------------------+
 
 12. Targets
 ===========
