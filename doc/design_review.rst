@@ -14,7 +14,9 @@ the recovery steps were integrated, each with its failing case worked through th
 P9 come from the review of the retransmit unit's overlapped record pipeline, which changed the
 architecture: its plan was checked in the pipeline model (Protocol models of go-back-N recovery, sections 3
 and 5), by back-to-back record stream tests written from the specification alone, and by top-level runs at
-the model's worst cases.
+the model's worst cases. The cases P10 to P13 come from a code review of the retransmit unit and the
+segmenter's front end, each with its failing case worked through the design, and P12 was also checked in
+the pipeline model.
 
 2. Findings
 ===========
@@ -287,6 +289,31 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A NAK enters the walk stage only when the finish stage will be empty in its DECIDE cycle, so a NAK
        that passes its check is at the head of the ACK queue.
      - ``unit/rtx::test_nak_behind_finish_wait``; ``tests/test_records::test_random_record_stream``
+   * - P10
+     - QP 20 takes a sequence error NAK while eight other QPs send single-packet Sends back to back. The
+       recovery job is taken only in a cycle with no issue record picked and an empty pipeline, which never
+       comes, so the rewind waits until the tracking pool runs out, past the ACK path bound.
+     - medium
+     - After four issue records are picked while a recovery job, RNR expiry or flush record waits, issue
+       records stop until the pipeline drains and the job is taken. The ACK path bound counts the turn (958
+       cycles) with no assumption on traffic.
+     - ``unit/rtx::test_rewind_under_issue_stream``, ``unit/rtx::test_timeout_under_issue_stream``;
+       ``tests/test_contention::test_recovery_under_small_packets``; assertions ``a_job_turn``,
+       ``a_turn_drains``, ``a_ack_path_bound``
+   * - P11
+     - A payload read of QP 40 fails (WQE 0) while 24 lower QPs wait for their error moves. Software resets
+       and writes QP 40, and a packet of the new WQE 2 fails before the old move. The second report is
+       dropped, WQE 0 completes with LOCAL_ACCESS_ERROR, WQE 2 is FLUSHED and the error log holds the wrong
+       PSN.
+     - high
+     - A WRITE or MODIFY to RESET reaching the retransmit unit discards the QP's pending report, unless its
+       error move has already started, and a later report is taken as new. Making the write wait for the
+       move was rejected, because the registers write the context before the unit sees the command.
+     - ``unit/rtx::test_read_error_after_reset_and_write``, ``unit/rtx::test_read_error_after_write``,
+       ``unit/rtx::test_read_error_write_after_move_started``;
+       ``tests/test_contention::test_read_error_after_rewrite``,
+       ``tests/test_command_order::test_reset_discards_pending_report``,
+       ``tests/test_command_order::test_reset_after_started_move``
    * - P12
      - A MODIFY to RESET of QP q waits in the retransmit unit's configuration queue while the unit holds
        another QP for its recovery, but busy has already cleared. Software then WRITEs q, which sends again,
@@ -298,4 +325,14 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        before the reset has ended.
      - ``unit/regs::test_command_waits_for_applied``; ``unit/rtx::test_cfg_applied``; ``make model``
        (pipeline model, registers hold until the move ends); ``tests/test_command_order::*`` (longest busy
-       of a MODIFY to RESET behind another QP's recovery 5,056 cycles)
+       of a MODIFY to RESET behind another QP's recovery 5,056 cycles);
+       ``tests/test_contention::test_write_at_reset_end``
+   * - P13
+     - Under full request load from 16 QPs a build command can wait behind request packets for a time that
+       the specification does not state, so its response latency cannot be checked at the ports.
+     - medium
+     - Build commands and request grants take turns when both wait, asserted in the segmenter's front end,
+       and interface section 11.1 bounds the request packets sent between a build command's acceptance and
+       its first response byte.
+     - ``unit/seg::test_response_turns``; ``tests/test_contention::test_builds_under_request_load``;
+       assertions ``a_grant_turn``, ``a_response_turn``, ``a_command_order``
