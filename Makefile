@@ -129,7 +129,7 @@ FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.s
                  dv/formal/lyr_fifo_order.sv dv/formal/lyr_qpc_own.sv \
                  dv/formal/lyr_cmpl_order.sv dv/formal/lyr_dma_tags.sv \
                  dv/formal/lyr_axi_route.sv dv/formal/lyr_closer_start.sv \
-                 dv/formal/lyr_dma_regions.sv \
+                 dv/formal/lyr_dma_regions.sv dv/formal/lyr_dma_drop.sv \
                  dv/formal/tb_formal.sv
 
 # Every proof task must end in PASS, and the same properties then run as

@@ -77,6 +77,20 @@ module tb_formal;
   logic [ 1:0] region_skip_pick;
   logic [ 3:0] region_pick;
 
+  logic        drop_valid;
+  logic        drop_inline;
+  logic        drop_last;
+  logic        drop_qpn;
+  logic        drop_rsp;
+  logic        drop_ret;
+  logic        drop_fail;
+  logic [ 1:0] drop_ret_pick;
+  logic        drop_take;
+  logic        drop_step;
+  logic        drop_restart;
+  logic        drop_restart_pick;
+  logic [ 3:0] drop_pick;
+
   lyr_fifo_order #(
       .DEPTH(3)
   ) u_order3 (
@@ -240,6 +254,46 @@ module tb_formal;
       .pick      (region_pick)
   );
 
+  lyr_dma_drop #(
+      .REGIONS(3)
+  ) u_dma_drop3 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .new_valid   (drop_valid),
+      .new_inline  (drop_inline),
+      .new_last    (drop_last),
+      .new_qpn     (drop_qpn),
+      .new_rsp     (drop_rsp),
+      .ret_go      (drop_ret),
+      .fail_go     (drop_fail),
+      .ret_pick    (drop_ret_pick),
+      .take_go     (drop_take),
+      .step_go     (drop_step),
+      .restart_go  (drop_restart),
+      .restart_pick(drop_restart_pick),
+      .pick        (drop_pick)
+  );
+
+  lyr_dma_drop #(
+      .REGIONS(5)
+  ) u_dma_drop5 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .new_valid   (drop_valid),
+      .new_inline  (drop_inline),
+      .new_last    (drop_last),
+      .new_qpn     (drop_qpn),
+      .new_rsp     (drop_rsp),
+      .ret_go      (drop_ret),
+      .fail_go     (drop_fail),
+      .ret_pick    (drop_ret_pick),
+      .take_go     (drop_take),
+      .step_go     (drop_step),
+      .restart_go  (drop_restart),
+      .restart_pick(drop_restart_pick),
+      .pick        (drop_pick)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -263,6 +317,8 @@ module tb_formal;
     {closer_go, closer_beats, closer_start, closer_safe, closer_drop, closer_ready} = '0;
     {region_valid, region_inline, region_last, region_mark, region_ret, region_ret_pick, region_take} = '0;
     {region_done, region_load, region_free, region_skip, region_skip_pick, region_pick} = '0;
+    {drop_valid, drop_inline, drop_last, drop_qpn, drop_rsp, drop_ret, drop_fail, drop_ret_pick} = '0;
+    {drop_take, drop_step, drop_restart, drop_restart_pick, drop_pick} = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n     = (cycle % 200) > 2;
@@ -334,6 +390,20 @@ module tb_formal;
       region_skip = $urandom_range(0, 3) == 0;
       region_skip_pick = 2'($urandom);
       region_pick = 4'($urandom);
+
+      drop_valid = 1'($urandom);
+      drop_inline = $urandom_range(0, 3) == 0;
+      drop_last = 1'($urandom);
+      drop_qpn = 1'($urandom);
+      drop_rsp = $urandom_range(0, 3) == 0;
+      drop_ret = $urandom_range(0, 3) != 0;
+      drop_fail = $urandom_range(0, 7) == 0;
+      drop_ret_pick = 2'($urandom);
+      drop_take = 1'($urandom);
+      drop_step = 1'($urandom);
+      drop_restart = $urandom_range(0, 15) == 0;
+      drop_restart_pick = 1'($urandom);
+      drop_pick = 4'($urandom);
     end
     $display("tb_formal: %0d cycles", CYCLES);
     $finish;
