@@ -408,8 +408,13 @@ module lyr_dma_drop
     end
   end
 
+  // Both operands stay below the region count wherever the lemmas hold, so
+  // one subtraction takes the place of a modulo.
   function automatic logic [SEQ_W-1:0] ring(input logic [REGION_W-1:0] base, input logic [SEQ_W-1:0] step);
-    return SEQ_W'((int'(base) + int'(step)) % REGIONS);
+    logic [SEQ_W:0] sum;
+    sum = (SEQ_W + 1)'(base) + (SEQ_W + 1)'(step);
+    if (sum >= (SEQ_W + 1)'(REGIONS)) sum = sum - (SEQ_W + 1)'(REGIONS);
+    return SEQ_W'(sum);
   endfunction
 
   logic [SEQ_W-1:0] in_flight;
@@ -480,7 +485,7 @@ module lyr_dma_drop
         SEQ_W'(u_track.used) + SEQ_W'(allocating) == SEQ_W'(allocated - freed) &&
         SEQ_W'(allocated - freed) <= SEQ_W'(REGIONS) && waiting <= SEQ_W'(allocated - freed);
     for (int region = 0; region < REGIONS; region++) begin
-      offset = SEQ_W'((region + REGIONS - int'(u_track.read_ptr)) % REGIONS);
+      offset = ring(REGION_W'(region), SEQ_W'(REGIONS) - SEQ_W'(u_track.read_ptr));
       read_number = consumed + offset;
       ends_packet = 1'b0;
       for (int slot = 0; slot < TAGS; slot++) begin
