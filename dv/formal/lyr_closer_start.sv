@@ -9,6 +9,7 @@ module lyr_closer_start
     parameter  int FRAMES  = 2,
     parameter  int BEAT_W  = 3,
     parameter  int LATENCY = 0,
+    parameter  int SAFE_MAX = (1 << BEAT_W) - 1,
     localparam int FILL_W  = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -38,10 +39,11 @@ module lyr_closer_start
   // Beats are issued as the closer's merge issues them, each with a beat
   // reservation and the first also with a frame reservation, and reach the
   // FIFO a fixed latency later. A frame has at least two beats, its safe or
-  // drop beat comes after the first, and its start count lies within the
-  // frame and the FIFO. A frame that starts before it is whole may idle after
-  // its first beat for its start count less one cycles, and for no more than
-  // SPARE. Cycles without beat room are not counted.
+  // drop beat comes after the first and no later than SAFE_MAX, and its start
+  // count lies within the frame and the FIFO. A frame that starts before it
+  // is whole may idle after its first beat for its start count less one
+  // cycles, and for no more than SPARE. Cycles without beat room are not
+  // counted.
   //
   // SPARE is what a frame that starts at a full FIFO leaves over: the first
   // read frees a beat whose replacement lands LATENCY + 2 cycles later.
@@ -69,7 +71,8 @@ module lyr_closer_start
   logic                    drop_now;
   beat_ctrl_t              issue_ctrl;
 
-  assign legal = new_beats >= BEAT_W'(2) && new_safe != '0 && new_safe < new_beats && new_start != '0 &&
+  assign legal = new_beats >= BEAT_W'(2) && new_safe != '0 && new_safe < new_beats &&
+      int'(new_safe) <= SAFE_MAX && new_start != '0 &&
       int'(new_start) <= int'(new_beats) && int'(new_start) <= DEPTH;
   assign must = open && int'(start_beats) != int'(frame_beats) &&
       (int'(idle) >= int'(start_beats) - 1 || int'(idle) >= SPARE);
@@ -278,10 +281,99 @@ module lyr_closer_start
   // Proof lemmas
   // ===========================================================================
 
+  // The lemmas compare the FIFO with the source as it was when the beats now
+  // reaching the FIFO were issued, so they take the source state from
+  // LATENCY cycles back. Reservations count the beats in the delay line too.
+  typedef struct packed {
+    logic              open;
+    logic [BEAT_W-1:0] beat;
+    logic [BEAT_W-1:0] frame_beats;
+    logic [FILL_W-1:0] start_beats;
+    logic [BEAT_W-1:0] safe_at;
+    logic              frame_drop;
+    logic [BEAT_W-1:0] idle;
+  } source_t;
+
+  source_t source;
+  source_t seen;
+  int      line_beats;
+  int      line_frames;
+  logic    line_ok;
+
+  function automatic logic source_ok(input source_t state);
+    int limit;
+    limit = int'(state.start_beats) - 1;
+    if (limit > SPARE) limit = SPARE;
+    return !state.open || (state.beat != '0 && state.beat < state.frame_beats &&
+        state.safe_at != '0 && int'(state.safe_at) <= SAFE_MAX && state.safe_at < state.frame_beats &&
+        state.start_beats != '0 && int'(state.start_beats) <= int'(state.frame_beats) &&
+        int'(state.start_beats) <= DEPTH && (!state.frame_drop || state.beat <= state.safe_at) &&
+        (int'(state.start_beats) == int'(state.frame_beats) || int'(state.idle) <= limit));
+  endfunction
+
+  // one cycle of the source, as the beat it issued records it
+  function automatic logic step_ok(input source_t prior, input source_t later, input logic valid,
+                                   input beat_ctrl_t ctrl);
+    logic same_frame;
+    same_frame = later.frame_beats == prior.frame_beats && later.start_beats == prior.start_beats &&
+        later.safe_at == prior.safe_at && later.frame_drop == prior.frame_drop;
+    if (!valid) begin
+      return same_frame && later.open == prior.open && later.beat == prior.beat &&
+          (later.idle == prior.idle || (prior.open && later.idle == BEAT_W'(prior.idle + 1'b1)));
+    end
+    if (!prior.open) begin
+      return ctrl.first && !ctrl.last && !ctrl.safe && !ctrl.drop && later.open &&
+          later.beat == BEAT_W'(1) && later.idle == '0 && ctrl.frame_beats == later.frame_beats &&
+          ctrl.start_beats == later.start_beats;
+    end
+    return same_frame && !ctrl.first && ctrl.frame_beats == prior.frame_beats &&
+        ctrl.start_beats == prior.start_beats &&
+        ctrl.last == (prior.beat == BEAT_W'(prior.frame_beats - 1'b1)) &&
+        ctrl.safe == (prior.beat == prior.safe_at && !prior.frame_drop) &&
+        ctrl.drop == (prior.beat == prior.safe_at && prior.frame_drop) &&
+        later.beat == BEAT_W'(prior.beat + 1'b1) && later.open == !(ctrl.last || ctrl.drop) &&
+        later.idle == prior.idle;
+  endfunction
+
+  assign source = '{open, beat, frame_beats, start_beats, safe_at, frame_drop, idle};
+
+  if (LATENCY == 0) begin : g_seen_now
+    assign seen        = source;
+    assign line_beats  = 0;
+    assign line_frames = 0;
+    assign line_ok     = 1'b1;
+  end else begin : g_seen_past
+    source_t past[LATENCY];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int stage = 0; stage < LATENCY; stage++) past[stage] <= '0;
+      end else begin
+        past[0] <= source;
+        for (int stage = 1; stage < LATENCY; stage++) past[stage] <= past[stage-1];
+      end
+    end
+
+    assign seen = past[LATENCY-1];
+
+    // Each beat in the line is the one its source state issued, and the
+    // states between follow from those beats.
+    always_comb begin
+      line_beats  = 0;
+      line_frames = 0;
+      line_ok     = source_ok(source);
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        line_beats += int'(g_line.line_valid[stage]);
+        line_frames += int'(g_line.line_valid[stage] && g_line.line[stage].first);
+        line_ok &= source_ok(past[stage]) && step_ok(past[stage], (stage == 0) ? source : past[stage-1],
+                                                     g_line.line_valid[stage], g_line.line[stage]);
+      end
+    end
+  end
+
   // The induction needs the FIFO's counts tied to the frames, the last flag
   // of every beat in the RAM and downstream of it tied to the frame ends, and
-  // the reader's lead over the writer. They are stated for beats that reach
-  // the FIFO in the cycle they are issued, the size of the proof.
+  // the reader's lead over the writer.
   localparam int PTR_W = $clog2(DEPTH);
   localparam int OUT_DEPTH = 4;
   localparam int LAST_BIT = DATA_W + KEEP_W;
@@ -323,15 +415,16 @@ module lyr_closer_start
 
   // issue state, credits and the frame list
   always_comb begin
-    allowed = int'(start_beats) - 1;
+    allowed = int'(seen.start_beats) - 1;
     if (allowed > SPARE) allowed = SPARE;
-    frame_ok = open == open_live && u_fifo.beat_pending == issued_q &&
+    frame_ok = seen.open == open_live && u_fifo.beat_pending == issued_q &&
         u_fifo.frame_pending == first_q && u_fifo.start_pending == started_q &&
         written == u_fifo.wr_ptr[0] && frame_first == u_fifo.frame_start[0] &&
         u_fifo.open_beats == ptr_t'(u_fifo.wr_ptr - u_fifo.frame_start) &&
         u_fifo.fill_now == ptr_t'(u_fifo.wr_ptr - u_fifo.rd_ptr) &&
-        int'(u_fifo.fill_now) <= DEPTH && u_fifo.reserved_now == FILL_W'(u_fifo.fill_now) &&
-        int'(u_fifo.frames_now) == int'(queued) + int'(open && !open_safe) &&
+        int'(u_fifo.fill_now) <= DEPTH &&
+        int'(u_fifo.reserved_now) == int'(u_fifo.fill_now) + line_beats &&
+        int'(u_fifo.frames_now) == int'(queued) + int'(seen.open && !open_safe) + line_frames &&
         int'(queued) == int'(u_fifo.info_count) + int'(u_fifo.head_valid) &&
         int'(u_fifo.u_frames.count) <= FRAMES &&
         int'(u_fifo.u_frames.wr_ptr) ==
@@ -349,18 +442,19 @@ module lyr_closer_start
             int'(list_start[k]) <= int'(list_beats[k]) && int'(list_start[k]) <= DEPTH;
       end
     end
-    if (open) begin
-      frame_ok &= open_written == beat && open_start == start_beats && beat != '0 &&
-          beat < frame_beats && frame_beats >= BEAT_W'(2) && safe_at != '0 &&
-          safe_at < frame_beats && start_beats != '0 &&
-          int'(start_beats) <= int'(frame_beats) && int'(start_beats) <= DEPTH &&
-          open_safe == (!frame_drop && beat > safe_at) && (!frame_drop || beat <= safe_at) &&
-          (int'(start_beats) == int'(frame_beats) || int'(idle) <= allowed) &&
-          u_fifo.open_beats == ptr_t'(beat);
+    if (seen.open) begin
+      frame_ok &= open_written == seen.beat && open_start == seen.start_beats && seen.beat != '0 &&
+          seen.beat < seen.frame_beats && seen.frame_beats >= BEAT_W'(2) && seen.safe_at != '0 &&
+          seen.safe_at < seen.frame_beats && seen.start_beats != '0 &&
+          int'(seen.start_beats) <= int'(seen.frame_beats) && int'(seen.start_beats) <= DEPTH &&
+          open_safe == (!seen.frame_drop && seen.beat > seen.safe_at) &&
+          (!seen.frame_drop || seen.beat <= seen.safe_at) &&
+          (int'(seen.start_beats) == int'(seen.frame_beats) || int'(seen.idle) <= allowed) &&
+          u_fifo.open_beats == ptr_t'(seen.beat);
     end
-    if (open && open_safe) begin
+    if (seen.open && open_safe) begin
       if (queued == '0) frame_ok &= u_fifo.rd_active;
-      else frame_ok &= tail_beats == frame_beats && tail_start == start_beats;
+      else frame_ok &= tail_beats == seen.frame_beats && tail_start == seen.start_beats;
     end
   end
 
@@ -384,9 +478,9 @@ module lyr_closer_start
       end
     end
     queued_beats = frame_end;
-    rest = (open && open_safe) ? int'(frame_beats) - int'(beat) : 0;
+    rest = (seen.open && open_safe) ? int'(seen.frame_beats) - int'(seen.beat) : 0;
     layout_ok = int'(u_fifo.fill_now) + rest ==
-        queued_beats + ((open && !open_safe) ? int'(beat) : 0);
+        queued_beats + ((seen.open && !open_safe) ? int'(seen.beat) : 0);
     for (int offset = 0; offset < DEPTH; offset++) begin
       ram_index = (int'(u_fifo.rd_ptr) + offset) % DEPTH;
       if (offset < int'(u_fifo.fill_now)) begin
@@ -418,11 +512,11 @@ module lyr_closer_start
   // While the reader is inside the open frame, the FIFO holds more beats than
   // the frame may still idle, and a reader without a read in flight is held
   // back only by a full output buffer.
-  assign lead_ok = (!(u_fifo.rd_active && open && open_safe && queued == '0) ||
-      (int'(start_beats) != int'(frame_beats) && int'(u_fifo.fill_now) >= allowed - int'(idle) + 1)) &&
+  assign lead_ok = (!(u_fifo.rd_active && seen.open && open_safe && queued == '0) ||
+      (int'(seen.start_beats) != int'(seen.frame_beats) && int'(u_fifo.fill_now) >= allowed - int'(seen.idle) + 1)) &&
       (!u_fifo.rd_active || u_fifo.read_pending || int'(u_fifo.out_count) >= OUT_DEPTH - 1);
 
-  assign track_ok = LATENCY != 0 || (frame_ok && layout_ok && down_ok && lead_ok);
+  assign track_ok = frame_ok && layout_ok && down_ok && lead_ok && line_ok;
 
   lyr_formal_reset u_reset (
       .clk  (clk),

@@ -200,6 +200,22 @@ module tb_formal;
   );
 
   lyr_closer_start #(
+      .DEPTH   (16),
+      .BEAT_W  (5),
+      .LATENCY (5),
+      .SAFE_MAX(2)
+  ) u_closer_start16 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .go       (closer_go),
+      .new_beats(closer_beats[4:0]),
+      .new_start(closer_start[4:0]),
+      .new_safe (closer_safe[4:0]),
+      .new_drop (closer_drop),
+      .tx_tready(closer_ready)
+  );
+
+  lyr_closer_start #(
       .DEPTH  (64),
       .BEAT_W (9),
       .LATENCY(5)
