@@ -223,11 +223,24 @@ harness counts. The lemmas are checked in the same run and in the simulator.
 |                        |                            | order, a loaded read finds its own       |                       |               |
 |                        |                            | region and fields                        |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
-| ``lyr_closer_start``   | ``lyr_closer_fifo``        | start rule, ``tvalid`` held from the     | 64-beat FIFO cut to 4 | k-induction,  |
-|                        |                            | first to the last beat of a frame,       | beats, 2 frames of up | depth 6       |
-|                        |                            | beats in order with dropped frames       | to 7 beats, beats in  |               |
-|                        |                            | removed                                  | the FIFO in their     |               |
-|                        |                            |                                          | issue cycle           |               |
+| ``lyr_dma_drop``       | ``lyr_dma_tracker``        | a packet offered failed exactly when an  | 3 and 5 regions,      | k-induction,  |
+|                        |                            | error hit one of its reads, a skip       | 4 tags, 2 QPs, up to  | depth 3       |
+|                        |                            | starting at the packet's first read and  | 3 reads per packet    |               |
+|                        |                            | covering exactly its read count, a kept  |                       |               |
+|                        |                            | packet loading only its own reads and    |                       |               |
+|                        |                            | ending with all of them taken, no region |                       |               |
+|                        |                            | leaked                                   |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+| ``lyr_closer_start``   | ``lyr_closer_fifo``        | start rule, ``tvalid`` held from the     | CRC latency 0, 4-beat | k-induction,  |
+|                        |                            | first to the last beat of a frame,       | FIFO, 2 frames of up  | depth 6       |
+|                        |                            | beats in order with dropped frames       | to 7 beats            |               |
+|                        |                            | removed                                  |                       |               |
++------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
+|                        |                            | the same at the shipped CRC latency of 5 | CRC latency 5,        | k-induction,  |
+|                        |                            | cycles                                   | 16-beat FIFO, 2       | depth 10      |
+|                        |                            |                                          | frames of up to 31    |               |
+|                        |                            |                                          | beats, safe beat 1    |               |
+|                        |                            |                                          | or 2                  |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 | ``lyr_cmpl_order``     | ``lyr_cmpl_writer``        | each CQE written at the slot its CQ's    | 2 CQs of 16 entries,  | k-induction,  |
 |                        |                            | producer index names with the phase of   | host consumes at will | depth 6       |
@@ -242,8 +255,10 @@ harness counts. The lemmas are checked in the same run and in the simulator.
 |                        |                            | while ARREADY is high                    |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 
-``make formal`` runs the ten proof tasks in parallel and then the simulation. It took 36 s on two cores,
-and every task passed. Only ``lyr_qpc_own`` still uses PDR, which takes about 10 s for 3 entries.
+``make formal`` runs the 13 proof tasks in parallel and then the simulation. It took 9 min 28 s on a
+loaded machine, and every task passed. The longest tasks are ``lyr_dma_drop`` with 5 regions (565 s) and
+with 3 regions (105 s) and ``lyr_closer_start`` at latency 5 (207 s), where the induction closes at a
+length of 6. Every other task takes under 25 s. Only ``lyr_qpc_own`` still uses PDR.
 
 5.1 Frame FIFO start rule
 -------------------------
@@ -262,19 +277,46 @@ The third holds only for a writer that keeps pace. A frame that starts before it
 first beat for its start count less one cycles, and for no more than the FIFO depth less the CRC latency
 less three. Cycles in which the FIFO has no beat room are not counted. At full size this is 64 − 5 − 3 = 56
 cycles, the limit given for the payload stream (lyr_rnic_tx microarchitecture, section 3.2). The harness
-carries the parity of each beat's number in data bit 0 and checks it at the output. The proof runs with the
-CRC latency taken as zero, where the limit is one idle cycle. The simulator also runs the full FIFO depth
-and CRC latency, without the lemmas.
+carries the parity of each beat's number in data bit 0 and checks it at the output.
 
-5.2 Reorder region order
-------------------------
+The proof runs twice. The first task takes the CRC latency as zero, with a 4-beat FIFO, where the limit is
+one idle cycle. The second runs the latency of the shipped closer (``CRC_LATENCY``, five register stages)
+with a 16-beat FIFO, the smallest power of two that leaves idle cycles to spare at that latency, and the
+limit is eight idle cycles. A beat then takes its reservation five cycles before it reaches the FIFO. The
+lemmas count the beats in the delay line as reserved and compare the FIFO with the source state of five
+cycles earlier, and the induction depth of 10 spans a beat's whole passage through the line. The safe or
+drop beat is the last header beat, so with two or three header beats it is beat 1 or 2, and the harness
+drives no later one (``SAFE_MAX``). This matters at latency because a dropped frame keeps its reservations
+until its drop beat leaves the delay line. The simulator runs both sizes and also the full 64-beat FIFO at
+the shipped latency, each with the lemmas.
+
+5.2 Reorder regions and read skips
+----------------------------------
 
 The tracker hands out reorder regions as a ring in the order of the reads and counts the regions in use.
-The harness streamer loads the oldest waiting read once its region is counted, holds at most one loaded
-read, frees it before or as it loads the next, and skips any number of waiting reads while it holds none.
-The proof therefore does not tie a skip to the read count of the failed packet. That tie rests on the
-tracker's simulation assertion of the offered packet (``a_cand_view``) and on the payload DMA unit tests
-of read errors and failed QPs (``unit/dma::test_read_errors``, ``unit/dma::test_failed_qp_halt``).
+In ``lyr_dma_regions`` the harness streamer loads the oldest waiting read once its region is counted, holds
+at most one loaded read, frees it before or as it loads the next, and skips any number of waiting reads
+while it holds none. The region checks therefore hold for a skip of any length.
+
+``lyr_dma_drop`` ties each skip to its packet. Its streamer follows the packet sequencing of the payload
+DMA streamer. A packet is loaded when the streamer is idle or as the last chunk of the packet before it
+issues. A kept packet loads its first read at once and each further read as the read before it is freed,
+until a read that ends the packet. A failed or poisoned packet skips, in one step, the read count that was
+offered with it, and a failed request packet halts its QP and poisons the QP's later packets. Packets of
+two QPs mix requests, responses and inline packets, an error response may hit any read in flight, and a
+context write may restart either QP at any time. The harness numbers packets as they open and reads as they
+take a region, and follows one packet chosen at the start. The proof shows the following:
+
+- the packet is offered failed exactly when an error response hit one of its reads,
+- a skip for the packet starts at its first read and covers exactly its read count,
+- a kept packet loads only its own reads, and the packet ends with every one of its reads loaded or skipped,
+- every loaded read has a counted region, and a region is free exactly while fewer reads than regions are
+  in use, so a skip leaks no region and frees none of another packet.
+
+Error responses are driven on slots with a read outstanding. That a returned beat's error names the slot of
+its own read is shown by ``lyr_dma_tags``. The streamer's copy of the offered read count (``drop_reads``)
+is covered by the payload DMA unit tests of read errors and failed QPs (``unit/dma::test_read_errors``,
+``unit/dma::test_failed_qp_halt``).
 
 5.3 Planted faults
 ------------------
@@ -296,9 +338,19 @@ table.
 | ``lyr_dma_regions``    | skip wraps the read pointer only past the region    | lemma fails at step 6 (3 regions), |
 |                        | count (``>`` for ``>=``)                            | load check fails in simulation     |
 +------------------------+-----------------------------------------------------+------------------------------------+
-| ``lyr_closer_start``   | frame starts one beat before its start count        | start count check fails at step 3, |
-|                        | (``fill_now + 1 >= start_beats``)                   | ``tvalid`` and start count checks  |
-|                        |                                                     | fail in simulation                 |
+| ``lyr_closer_start``   | frame starts one beat before its start count        | start count check fails at step 3  |
+|                        | (``fill_now + 1 >= start_beats``)                   | (latency 0) and at step 8          |
+|                        |                                                     | (latency 5), ``tvalid`` and start  |
+|                        |                                                     | count checks fail in simulation    |
++------------------------+-----------------------------------------------------+------------------------------------+
+| ``lyr_dma_drop``       | the first read of a packet is left out of its read  | slot and region lemmas fail at     |
+|                        | count (``pkt_reads`` starts at 0)                   | step 2, skip, load and             |
+|                        |                                                     | whole-packet checks fail in        |
+|                        |                                                     | simulation                         |
++------------------------+-----------------------------------------------------+------------------------------------+
+| ``lyr_dma_drop``       | a skip returns one region whatever its read count   | region lemma fails at step 7,      |
+|                        |                                                     | region-free check fails in         |
+|                        |                                                     | simulation                         |
 +------------------------+-----------------------------------------------------+------------------------------------+
 
 6. Coverage
