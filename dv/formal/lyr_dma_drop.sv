@@ -441,8 +441,9 @@ module lyr_dma_drop
   assign cur_slot  = PKT_W'(run_pkt);
   assign next_slot = PKT_W'(taken);
 
-  // Differences compared inside a condition are cast to their width, because
-  // the proof's reader sizes them wider than the simulator does.
+  // The slot after each one is named with a modulo, because the proof's reader
+  // takes a width cast of the loop index as an index past the array end
+  // where the simulator wraps it.
   always_comb begin
     for (int slot = 0; slot < TAGS; slot++) begin
       slot_pkt[slot]  = finished + SEQ_W'(PKT_W'(PKT_W'(slot) - PKT_W'(finished)));
