@@ -255,10 +255,10 @@ harness counts. The lemmas are checked in the same run and in the simulator.
 |                        |                            | while ARREADY is high                    |                       |               |
 +------------------------+----------------------------+------------------------------------------+-----------------------+---------------+
 
-``make formal`` runs the 13 proof tasks in parallel and then the simulation. It took 9 min 28 s on a
-loaded machine, and every task passed. The longest tasks are ``lyr_dma_drop`` with 5 regions (565 s) and
-with 3 regions (105 s) and ``lyr_closer_start`` at latency 5 (207 s), where the induction closes at a
-length of 6. Every other task takes under 25 s. Only ``lyr_qpc_own`` still uses PDR.
+``make formal`` runs the 13 proof tasks in parallel and then the simulation. It took 7 min 37 s on a
+loaded machine, and every task passed. The longest tasks are ``lyr_dma_drop`` with 5 regions (456 s) and
+with 3 regions (92 s) and ``lyr_closer_start`` at latency 5 (168 s), where the induction closes at a
+length of 6. Every other task takes under 15 s. Only ``lyr_qpc_own`` still uses PDR.
 
 5.1 Frame FIFO start rule
 -------------------------
