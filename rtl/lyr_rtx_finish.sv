@@ -396,8 +396,8 @@ module lyr_rtx_finish
   end
 
   logic unused_fields;
-  assign unused_fields = ^{cause_new.syndrome, cause_new.wqe_idx, row_rdata, cmpl_in_ready, flush_q.slots, flush_q.qpn, retire_entry.slots,
-      retire_entry.first_psn};
+  assign unused_fields = ^{cause_new.syndrome, cause_new.wqe_idx, row_rdata, cmpl_in_ready,
+      flush_q.slots, flush_q.qpn, retire_entry.slots, retire_entry.first_psn};
 
   // ===========================================================================
   // Assertions
