@@ -27,7 +27,7 @@ class JobWatch:
     """Cycles from the first cycle a job waits to run alone until it is taken."""
 
     def __init__(self, dut):
-        self.select = dut.u_select
+        self.select = dut.u_pick.u_select
         self.since = None
         self.waits = []
         self.passed = 0
@@ -181,7 +181,7 @@ async def pending_error_then(bench, struck, command, acknowledged=False):
     bench.ack.queue.append({"qpn": blocker.qpn, "psn": psn_add(blocker.start, 1),
                             "syndrome": SYN_NAK_SEQ})
     await bench.run(20)
-    assert int(bench.dut.u_select.hold_busy.value), "blocker not held"
+    assert int(bench.dut.u_pick.u_select.hold_busy.value), "blocker not held"
     first_idx = struck.wqe_idx - 1
     bench.rd_err.queue.append({"qpn": struck.qpn, "wqe_idx": first_idx})
     await bench.run(10)
