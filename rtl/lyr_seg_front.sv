@@ -61,13 +61,19 @@ module lyr_seg_front
   logic       [RQ_AW-1:0] rq_wr_ptr;
   logic       [RQ_AW-1:0] rq_rd_ptr;
   logic       [  RQ_AW:0] rq_count;
+  logic       [  RQ_AW:0] rq_count_kept;
+  logic       [  RQ_AW:0] rq_count_taken;
   logic       [CMD_W-1:0] rq_rdata;
   build_cmd_t             rq_cmd;
 
-  assign build_ready = run && (rq_count != (RQ_AW + 1)'(RQ_DEPTH));
-  assign rq_we       = build_valid && build_ready;
-  assign rsp_free    = 7'(RQ_DEPTH) - 7'(rq_count);
-  assign rq_cmd      = build_cmd_t'(rq_rdata);
+  assign build_ready    = run && (rq_count != (RQ_AW + 1)'(RQ_DEPTH));
+  assign rq_we          = build_valid && build_ready;
+  assign rsp_free       = 7'(RQ_DEPTH) - 7'(rq_count);
+  assign rq_cmd         = build_cmd_t'(rq_rdata);
+
+  // The read is decided late, after the grant, so it only picks one of two counts formed ahead.
+  assign rq_count_kept  = rq_count + (RQ_AW + 1)'(rq_we);
+  assign rq_count_taken = rq_count_kept - 1'b1;
 
   lyr_ram_1r1w #(
       .DEPTH(RQ_DEPTH),
@@ -90,7 +96,7 @@ module lyr_seg_front
     end else begin
       if (rq_we) rq_wr_ptr <= rq_wr_ptr + 1'b1;
       if (rq_re) rq_rd_ptr <= rq_rd_ptr + 1'b1;
-      rq_count <= rq_count + (RQ_AW + 1)'(rq_we) - (RQ_AW + 1)'(rq_re);
+      rq_count <= rq_re ? rq_count_taken : rq_count_kept;
     end
   end
 
@@ -107,6 +113,7 @@ module lyr_seg_front
   logic       [    LEN_W+1:0] rc_rest;
   logic       [    PSN_W-1:0] rc_psn;
   logic                       rc_load;
+  logic       [      LEN_W:0] rc_mtu_rest;
 
   logic                       rc_more;
   logic                       rc_single;
@@ -122,6 +129,10 @@ module lyr_seg_front
   assign rc_closing   = rc_exhausted || (rsp_go && rc_first && rc_single);
 
   assign rq_re        = (rq_count != '0) && !rc_load && (!rc_valid || rc_closing);
+
+  // The MTU arrives late from the context word, so the length left after the first packet is
+  // formed by the prefix subtract and not left to a ripple chain.
+  assign rc_mtu_rest  = sub_prefix(rc_cmd.length, LEN_W'(mtu_bytes(pmtu_legal(mtu_pmtu))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +175,7 @@ module lyr_seg_front
         rc_wait_mtu <= 1'b0;
         rc_mtu      <= mtu_bytes(pmtu_legal(mtu_pmtu));
         rc_ofs      <= (LEN_W + 1)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
-        rc_rest     <= (LEN_W + 2)'(rc_cmd.length) - (LEN_W + 2)'(mtu_bytes(pmtu_legal(mtu_pmtu)));
+        rc_rest     <= {rc_mtu_rest[LEN_W], rc_mtu_rest};
       end
     end
   end
@@ -399,6 +410,56 @@ module lyr_seg_front
   a_no_input_in_reset :
   assert property (@(posedge clk) !run |-> !grant_ready && !build_ready)
   else $error("lyr_seg_front: input accepted before the unit is running");
+
+  // turns between responses and grants
+  logic both_can;
+  logic last_rsp;
+
+  assign both_can = run && rsp_can && grant_valid && gnt_can;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_rsp <= 1'b1;
+    else if (rsp_go) last_rsp <= 1'b1;
+    else if (gnt_go) last_rsp <= 1'b0;
+  end
+
+  a_grant_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) both_can && last_rsp |-> gnt_go)
+  else $error("lyr_seg_front: response issued twice in a row while a grant could go");
+  a_response_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) both_can && !last_rsp |-> rsp_go)
+  else $error("lyr_seg_front: grant taken twice in a row while a response could go");
+
+  // Build commands in the order accepted. The oldest is copied as it is read, because its
+  // entry can be written again before its first packet goes.
+  build_cmd_t             order      [RQ_DEPTH];
+  build_cmd_t             order_head;
+  logic       [RQ_AW-1:0] order_in;
+  logic       [RQ_AW-1:0] order_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_in   <= '0;
+      order_head <= '0;
+      order_out  <= '0;
+    end else begin
+      if (rq_we) begin
+        order[order_in] <= build;
+        order_in        <= order_in + 1'b1;
+      end
+      if (rq_re) begin
+        order_head <= order[order_out];
+        order_out  <= order_out + 1'b1;
+      end
+    end
+  end
+
+  a_command_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_go && rc_first |-> rc_cmd == order_head)
+  else $error("lyr_seg_front: build command issued out of order");
+  a_command_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_load |-> !rc_valid || rc_closing)
+  else $error("lyr_seg_front: build command loaded before the previous one ended");
 `endif
 
 endmodule

@@ -663,6 +663,7 @@ class Bench:
         self.timer_cmds = []        # (qpn, op, code)
         self.timers = {}            # qpn -> (op, code) of the armed deadline
         self.ack_entries = []       # (cycle, qpn) of every ACK record entering the walk stage
+        self.discards = []          # read errors a context write or reset drops in the next cycle
 
     async def start(self):
         dut = self.dut
@@ -705,6 +706,7 @@ class Bench:
             channel.current = None
         for queue in self.accepted.values():
             queue.clear()
+        self.discards = []
         self.qpc_reads.clear()
         self.hold_pending = []
         self.held.clear()
@@ -752,6 +754,8 @@ class Bench:
             "flush_rec": self.flush_recs.sample(),
         }
         picks = {name: int(probe(dut, name).value) for name in PICKS}
+        picks["err_locked"] = int(dut.u_pick.u_select.err_locked.value)
+        picks["err_pick"] = int(dut.u_pick.u_select.u_errors.pick_qpn.value)
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
@@ -874,8 +878,18 @@ class Bench:
         if picks["take_rec"]:
             self.recovery_taken(picks)
 
+        # A context write or reset drops the QP's pending read error in the next
+        # cycle, unless that error's move has started.
+        for record in self.discards:
+            if not (picks["err_locked"] and picks["err_pick"] == record["qpn"]):
+                self.accepted["rd_err"].remove(record)
+        self.discards = []
+        if taken["cfg"] and (not taken["cfg"]["modify"] or taken["cfg"]["state"] == QPS_RESET):
+            self.discards = [r for r in self.accepted["rd_err"] if r["qpn"] == taken["cfg"]["qpn"]]
+
         # a second read error of a QP with one pending is dropped
-        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] for r in self.accepted["rd_err"]):
+        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] and r not in self.discards
+                                   for r in self.accepted["rd_err"]):
             self.rd_err.current = None
             taken["rd_err"] = None
         for name in ("cfg", "iss", "ack", "rd_err", "fire"):
@@ -925,7 +939,8 @@ class Bench:
         elif picks["rec_err"]:
             # the order of error moves across QPs is free, so follow the design's choice
             held = int(self.dut.u_pick.u_select.hold_qpn.value)
-            record = next(r for r in self.accepted["rd_err"] if r["qpn"] == held)
+            record = next((r for r in self.accepted["rd_err"] if r["qpn"] == held), None)
+            assert record, f"cycle {self.cycle}: error move of QP {held} with no read error pending"
             self.accepted["rd_err"].remove(record)
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
         elif picks["rec_fire"]:
@@ -1950,6 +1965,81 @@ async def test_modify_reset(dut):
 
     # written again, the QP starts a new PSN space
     await restart_with_send(bench, qp, 5000, 20)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_cfg_applied(dut):
+    """The applied pulse of a configuration record comes when the QP table takes it, or at
+    the release of its move, and never when it is queued. A MODIFY to RESET queued while
+    another QP's rewind holds the unit is applied only at its own release."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    log = {"queued": [], "taken": [], "moved": [], "applied": [], "released": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                log["queued"].append(cycle)
+            if int(dut.u_pick.take_cfg.value):
+                log["taken"].append(cycle)
+            if int(dut.u_pick.u_select.release_hold.value):
+                log["released"].append(cycle)
+                if int(dut.u_pick.rec_cfg.value):
+                    log["moved"].append(cycle)
+            if int(dut.rtx_cfg_applied.value):
+                log["applied"].append(cycle)
+
+    def check(records):
+        """Every record queued so far applied once, at its table write or its move's end."""
+        assert len(log["queued"]) == records and len(log["applied"]) == records, log
+        ends = sorted([taken + 1 for taken in log["taken"]] + log["moved"])
+        assert log["applied"] == ends, log
+        for queued, applied in zip(log["queued"], log["applied"]):
+            assert applied >= queued + 2, f"record queued in cycle {queued} applied in {applied}"
+
+    cocotb.start_soon(watch())
+    moving = Requester(bench, 30, 3, 7000)
+    resetting = Requester(bench, 31, 4, 8000)
+    moving.configure()
+    resetting.configure()
+    await bench.run(5)
+    moving.message(WQE_WRITE, 3)
+    moving.message(WQE_SEND, 1)
+    resetting.message(WQE_SEND, 2)
+    await bench.drain(400)
+    check(2)
+
+    # a rewind of QP 30 holds the unit while the MODIFY to RESET of QP 31 waits
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 30, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    resetting.modify(QPS_RESET)
+    await bench.drain(2000)
+    assert [o.kind for o in bench.outcomes] == ["rewind", "reset"]
+    assert bench.holds == [(30, 1), (30, 0), (31, 1), (31, 0)], bench.holds
+    check(3)
+    queued, applied = log["queued"][-1], log["applied"][-1]
+    assert applied == log["moved"][-1] and applied > log["released"][0], log
+    assert applied - queued > 300, f"MODIFY to RESET applied {applied - queued} cycles after it was queued"
+    assert bench.got.get(31, 0) == 0
+
+    # a WRITE and a MODIFY to RTS go through the table, a MODIFY to ERROR through its move,
+    # and a second one through the move's drop
+    bench.hold_delay = (0, 12)
+    await restart_with_send(bench, resetting, 9000, 20)
+    resetting.modify(QPS_RTS)
+    await bench.drain(400)
+    moving.modify(QPS_ERROR)
+    await bench.drain(2000)
+    moving.modify(QPS_ERROR)
+    await bench.drain(400)
+    assert [o.kind for o in bench.outcomes][2:] == ["error", "drop"]
+    check(7)
+    assert len(log["moved"]) == 3
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
