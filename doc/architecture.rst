@@ -283,17 +283,19 @@ extension's pool write at C defers that read by one more cycle.
 P picks at most one record per cycle, in this order of priority:
 
 1. A configuration record, a recovery job for the held QP, a timer expiry or a flush record waits until every
-   stage is empty and then runs alone, so nothing else is picked until it has left the pipeline. While any
-   of them waits, no ACK record is picked. A recovery job, timer expiry or flush record that waits lets at
-   most four issue records pass it (``TURN_PICKS``), and then issue records stop until the pipeline has
-   drained and the job has been taken. A configuration record also stops issue records while it waits,
-   unless it is a MODIFY to ERROR or RESET. Such a record first takes the hold of its QP and runs as the
-   recovery job, and the hold's acknowledgement reaches the unit through the issue queue, behind issue
-   records that must be picked first. A recovery job takes B, W and F like an ACK record and then takes the
-   recovery steps in W (HEAD, SEARCH, CTX, TRUNC, APPLY, RELEASE). A configuration record leaves its queue
-   when C writes its row, or at RELEASE for a move, and the pop is reported to the registers
-   (``rtx_cfg_applied``). The registers keep the command busy and the QP held until then, so software cannot
-   start a command of the QP, such as a WRITE behind a MODIFY to RESET, while a move still waits here.
+   stage is empty and then runs alone, so nothing else is picked until it has left the pipeline. While any of
+   them waits, no ACK record is picked. A MODIFY to ERROR or RESET waits from the cycle in which it is queued,
+   through the wait for its hold, so an ACK record that arrives behind it cannot complete a WQE that the move
+   must flush. A recovery job, timer expiry or flush record that waits lets at most four issue records pass it
+   (``TURN_PICKS``), and then issue records stop until the pipeline has drained and the job has been taken. A
+   configuration record also stops issue records while it waits, unless it is a MODIFY to ERROR or RESET. Such
+   a record first takes the hold of its QP and runs as the recovery job, and the hold's acknowledgement
+   reaches the unit through the issue queue, behind issue records that must be picked first. A recovery job
+   takes B, W and F like an ACK record and then takes the recovery steps in W (HEAD, SEARCH, CTX, TRUNC,
+   APPLY, RELEASE). A configuration record leaves its queue when C writes its row, or at RELEASE for a move,
+   and the pop is reported to the registers (``rtx_cfg_applied``). The registers keep the command busy and the
+   QP held until then, so software cannot start a command of the QP, such as a WRITE behind a MODIFY to RESET,
+   while a move still waits here.
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
 3. An issue record is picked when its QP is in no stage, A holds no record that takes a tracking entry
    (append or extend), C holds no extend, and the back end leaves the ports free. The ports are free when

@@ -1032,7 +1032,8 @@ write also defers its first read. A record of another QP follows it at once, so 
 each retire one message are taken one every 3 cycles. A record of the same QP as the one before it takes that
 one's row as it is written, and starts 5 cycles after it. A record that acknowledges nothing new, or is
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
-an RNR expiry or a flush record waits for the unit.
+an RNR expiry or a flush record waits for the unit. A MODIFY to ERROR or RESET waits from the cycle in which
+the unit takes it until its move ends, the wait for its hold included.
 
 A recovery job, an RNR expiry and a flush record each run alone, and are taken only once the record pipeline
 is empty. While one of them waits, at most four issue records are picked ahead of it. After the fourth, no

@@ -423,7 +423,10 @@ module lyr_rtx_select
   assign next_is_nak = !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
   assign next_known = ack_next.syndrome[7:5] == 3'b001
       || ack_next.syndrome[7:5] == 3'b011 && ack_next.syndrome[4:0] <= 5'd4;
-  assign ack_parked = ack_implied || nak_passed;
+  // A MODIFY to ERROR or RESET parks the ACK queue from the cycle it reaches
+  // the head of its queue, through the wait for its hold. ACK records that
+  // arrive behind it would otherwise complete WQEs that the move must flush.
+  assign ack_parked = ack_implied || nak_passed || want_cfg;
   assign ack_order_ok = iss_names == '0 || iss_head_valid && iss_head.kind != ISS_HOLD_ACK
       && iss_blocked;
 
@@ -574,6 +577,10 @@ module lyr_rtx_select
   assert property (@(posedge clk) disable iff (!rst_n)
       turn |-> !take_other && !take_entry && !take_ack && !take_junk)
   else $error("lyr_rtx_select: record picked during a job's turn");
+
+  a_move_parks_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) want_cfg |-> !take_ack && !take_junk)
+  else $error("lyr_rtx_select: ACK record picked past a queued move of QP %0d", cfg_head.qpn);
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(

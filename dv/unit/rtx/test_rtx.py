@@ -2043,6 +2043,57 @@ async def test_cfg_applied(dut):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_behind_queued_modify(dut):
+    """An ACK record taken after a MODIFY to ERROR of its QP waits for the move, also while the
+    move waits for another QP's rewind and for its own hold, so every WQE of the QP is FLUSHED."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    log = {"modify": [], "ack": [], "status": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                record = unpack(RTX_CFG, int(dut.rtx_cfg.value))
+                if record["qpn"] == 33 and record["modify"]:
+                    log["modify"].append(cycle)
+            if int(dut.ack_valid.value) and int(dut.ack_ready.value):
+                if unpack(ACK, int(dut.ack.value))["qpn"] == 33:
+                    log["ack"].append(cycle)
+            if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
+                cmpl = unpack(CMPL, int(dut.cmpl.value))
+                if cmpl["qpn"] == 33:
+                    log["status"].append(cmpl["status"])
+
+    cocotb.start_soon(watch())
+    rewinding = Requester(bench, 32, 3, 7000)
+    moving = Requester(bench, 33, 4, 8000)
+    rewinding.configure()
+    moving.configure()
+    await bench.run(5)
+    rewinding.message(WQE_WRITE, 3)
+    for _ in range(3):
+        moving.message(WQE_SEND, 1)
+    await bench.drain(400)
+
+    # the move waits for QP 32's rewind, then for its own hold, with the ACK queued behind it
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 32, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    moving.modify(QPS_ERROR)
+    await bench.run(4)
+    bench.ack.queue.append({"qpn": 33, "psn": 8002})
+    await bench.drain(3000)
+
+    assert log["modify"] and log["ack"] and log["ack"][0] > log["modify"][0], log
+    assert [o.kind for o in bench.outcomes] == ["rewind", "error"]
+    assert log["status"] == [CST_FLUSHED] * 3, log
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_retry_exhaustion(dut):
     """Sequence NAKs use up the retry count, an ACK of new PSNs reloads it, copies are dropped."""
     bench = Bench(dut, 55)
