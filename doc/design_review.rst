@@ -16,7 +16,9 @@ architecture: its plan was checked in the pipeline model (Protocol models of go-
 and 5), by back-to-back record stream tests written from the specification alone, and by top-level runs at
 the model's worst cases. The cases P10 to P13 come from a code review of the retransmit unit and the
 segmenter's front end, each with its failing case worked through the design, and P12 was also checked in
-the pipeline model.
+the pipeline model. The cases P14 to P18 come from a code review of the staged memory commands of the
+retransmit unit (read stage, two-slot bound stage and early head read), each with its failing case worked
+through the design.
 
 2. Findings
 ===========
@@ -336,3 +338,54 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        its first response byte.
      - ``unit/seg::test_response_turns``; ``tests/test_contention::test_builds_under_request_load``;
        assertions ``a_grant_turn``, ``a_response_turn``, ``a_command_order``
+   * - P14
+     - QP 5 pops the last free tracking entry at P while F returns QP 3's retired chain of two entries. With
+       the link read of the pop returning two cycles later, a chain spliced in at the free head is linked to
+       the entry that the pop is taking, so one entry is in QP 5's list and the free list at once.
+     - high
+     - F and TRUNC append retired chains at the free list's tail, so they never write the head. The pop's
+       link read returns in C, where it becomes the free head, and a pop of the last entry leaves the head to
+       the next append. No append or extend is picked while A holds one.
+     - ``unit/rtx::test_pool_fill``, ``unit/rtx::test_issue_during_walk``, ``unit/rtx::test_coalesced_random``;
+       assertions ``a_free_list_order``, ``a_link_write_port``
+   * - P15
+     - An ACK record of QP 7 is picked while F finishes the previous ACK record of QP 7. The row write is
+       commanded while the new record waits in A, so the registered read returns the row from before the
+       write, and C would compute the window from a stale oldest unacknowledged PSN.
+     - high
+     - F keeps the row it wrote for one cycle, and C takes it instead of the read data when the write was
+       commanded while the record was in A. A record waiting in B takes F's row in the same way.
+     - ``unit/rtx::test_back_to_back_same_qp``, ``unit/rtx::test_back_to_back_alternating`` (forwarding
+       seen); ``tests/test_records::test_random_record_stream``; assertion ``a_row_interlock``
+   * - P16
+     - Three ACK records of different QPs are picked back to back while W walks a long list. B has two slots,
+       and the third record reaches C with B full. A and C cannot hold a record, because its row is read
+       data, so the record would be lost.
+     - high
+     - An ACK record is picked only while at most one other record bound for B is in A, C and B together, so
+       a slot of B is free when it arrives.
+     - ``unit/rtx::test_back_to_back_alternating``, ``unit/rtx::test_rates``;
+       ``tests/test_small::test_small_message_rate``; assertion ``a_bound_free``
+   * - P17
+     - An ACK record passes from B to W and reads its head entry early in the cycle in which an append
+       writes the pool at P, or a free-list pop reads the link RAM, or an extend writes the pool at C. Two
+       accesses meet on one port and the walk registers the wrong entry.
+     - high
+     - The early head read is skipped in the cycle of an append or extend, and DECIDE reads the head instead
+       (2n + 2 cycles in W). An extend's pool write at C defers that read by one more cycle (2n + 3). No
+       issue record is picked while C holds an extend.
+     - ``unit/rtx::test_ack_with_append``, ``unit/rtx::test_issue_during_walk``,
+       ``unit/rtx::test_nak_behind_finish_wait``; assertions ``a_pool_port``, ``a_link_read_port``,
+       ``a_early_alone``
+   * - P18
+     - A MODIFY to ERROR of QP 680 is queued while the unit holds another QP for its rewind. After the
+       release it requests its own hold and waits about 130 cycles for the acknowledgement behind the issue
+       queue. ACK records of QP 680 that arrived after the command are picked meanwhile and complete WQEs 2,
+       4, 5 and 6 with SUCCESS, which the move must flush. The pick rule allowed ACK records past a queued
+       move until its hold was taken, and the longer record pipeline made the window reach the records.
+     - high
+     - A MODIFY to ERROR or RESET parks the ACK queue from the cycle in which the unit takes it until its
+       move ends, as the pipeline model already assumed. A NAK waiting for its hold parks the queue in the
+       same way.
+     - ``unit/rtx::test_ack_behind_queued_modify``; ``tests/test_recovery::test_random_recovery`` (seeds 41
+       to 43); assertion ``a_move_parks_acks``
