@@ -1996,7 +1996,8 @@ async def test_cfg_applied(dut):
     def check(records):
         """Every record queued so far applied once, at its table write or its move's end."""
         assert len(log["queued"]) == records and len(log["applied"]) == records, log
-        ends = sorted([taken + 1 for taken in log["taken"]] + log["moved"])
+        # the row is written in C, two cycles after the pick
+        ends = sorted([taken + 2 for taken in log["taken"]] + log["moved"])
         assert log["applied"] == ends, log
         for queued, applied in zip(log["queued"], log["applied"]):
             assert applied >= queued + 2, f"record queued in cycle {queued} applied in {applied}"
