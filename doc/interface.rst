@@ -830,7 +830,7 @@ A pending report waits for its error move while any of the following holds:
 - The retransmit unit works on another recovery. It holds one QP at a time, for a NAK or implied sequence
   error, an ACK timeout, a MODIFY to ERROR or RESET, or another QP's error move. An error move holds the
   unit from its hold request to its release, which takes the hold acknowledgement, the QP context read and
-  write, the prefetch flush, and two cycles for each tracked message of the QP ahead of the cause WQE.
+  write, the prefetch flush, and three cycles for each tracked message of the QP ahead of the cause WQE.
 - A MODIFY to ERROR or RESET of any QP waits for the unit, because it goes ahead of pending reports.
 - Pending reports of other QPs come first in round-robin order. The first pick after reset is the lowest
   pending QP number.
