@@ -419,9 +419,11 @@ module lyr_icrc_closer
   );
 
   // frame length at the output
-  logic                     tx_fire;
-  logic [5:0]               beat_bytes;
-  logic [FRAME_BYTES_W-1:0] frame_bytes;
+  localparam int FULL_W = FRAME_BYTES_W - LANE_W;
+
+  logic              tx_fire;
+  logic [  LANE_W:0] beat_bytes;
+  logic [FULL_W-1:0] full_beats;
 
   assign tx_fire = tx_tvalid & tx_tready;
 
@@ -429,30 +431,33 @@ module lyr_icrc_closer
   always_comb begin
     beat_bytes = '0;
     for (int lane = 0; lane < KEEP_W; lane++) begin
-      if (tx_tkeep[lane]) beat_bytes = 6'(lane + 1);
+      if (tx_tkeep[lane]) beat_bytes = (LANE_W + 1)'(lane + 1);
     end
   end
 
+  // Every beat but the last is full, so the length is kept as a count of full
+  // beats. The last beat then joins it through an incrementer, which keeps a
+  // full adder off the path from the output buffer and tready.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_frame       <= 1'b0;
       ev_frame_bytes <= '0;
-      frame_bytes    <= '0;
+      full_beats     <= '0;
     end else begin
       ev_frame <= tx_fire & tx_tlast;
       if (tx_fire) begin
         if (tx_tlast) begin
-          ev_frame_bytes <= frame_bytes + FRAME_BYTES_W'(beat_bytes);
-          frame_bytes    <= '0;
+          ev_frame_bytes <= {full_beats + FULL_W'(beat_bytes[LANE_W]), beat_bytes[LANE_W-1:0]};
+          full_beats     <= '0;
         end else begin
-          frame_bytes <= frame_bytes + FRAME_BYTES_W'(beat_bytes);
+          full_beats <= full_beats + 1'b1;
         end
       end
     end
   end
 
   assign active = head_valid | body_valid | (state != MERGE_HEAD) | ~first_beat | (|line_valid)
-                | (frame_bytes != '0)
+                | (full_beats != '0)
                 | crc_busy | fifo_busy;
 
   // ===========================================================================
@@ -485,6 +490,10 @@ module lyr_icrc_closer
   a_body_length :
   assert property (@(posedge clk) disable iff (!rst_n) input_end && !drop |-> beat == body_last_beat)
   else $error("lyr_icrc_closer: payload last flag disagrees with the payload length");
+
+  a_tx_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |-> &tx_tkeep)
+  else $error("lyr_icrc_closer: beat before the last is not full");
 
   a_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

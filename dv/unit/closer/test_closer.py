@@ -171,6 +171,7 @@ class Bench:
         self.out_frames = []
         self.out_beats = 0
         self.events = 0
+        self.event_bytes = []
         self.gap_errors = []
         self.first_out_cycle = None
         self.last_out_cycle = None
@@ -204,6 +205,7 @@ class Bench:
                 continue
             if dut.ev_frame.value == 1:
                 self.events += 1
+                self.event_bytes.append(int(dut.ev_frame_bytes.value))
             valid = dut.tx_tvalid.value == 1
             if open_frame and not valid:
                 self.gap_errors.append(self.cycle)
@@ -272,6 +274,7 @@ class Bench:
     async def run(self, frames, lead_gap=0.0, limit=200000):
         expected = [frame.bytes for frame in frames if not frame.drop]
         start = len(self.out_frames)
+        event_start = len(self.event_bytes)
         head = cocotb.start_soon(self.drive_headers(frames))
         body = cocotb.start_soon(self.drive_payload(frames, lead_gap))
         for _ in range(limit):
@@ -282,6 +285,8 @@ class Bench:
         for _ in range(20):
             await RisingEdge(self.dut.clk)
         self.compare(self.out_frames[start:], expected)
+        lengths = [len(frame) for frame in expected]
+        assert self.event_bytes[event_start:] == lengths, "frame event lengths differ from the frames sent"
 
     async def check_idle(self, cycles=16):
         """The closer drops active within the idle bound once the output is drained."""
