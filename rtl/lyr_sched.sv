@@ -265,9 +265,10 @@ module lyr_sched
   logic [CRED_W-1:0] free_returned;
   logic [CRED_W-1:0] free_after_grant;
   logic [CRED_W-1:0] free_after_answer;
+  logic              cred_short;
 
-  assign cred_got = ({{(CRED_W - WANT_W) {1'b0}}, cred_want} > free_count) ?
-      free_count[WANT_W-1:0] : cred_want;
+  assign cred_short = {{(CRED_W - WANT_W) {1'b0}}, cred_want} > free_count;
+  assign cred_got = cred_short ? free_count[WANT_W-1:0] : cred_want;
 
   assign credit_back = credit_ret_valid ? credit_ret : '0;
   assign credit_free = free_count;
@@ -276,9 +277,12 @@ module lyr_sched
   // only selects between two finished counts. The grant's decrement is written
   // as logic, because synthesis merges two subtracts of one sum into a single
   // adder behind the select. A grant and a credit answer never share a cycle.
+  // A short answer hands out every free credit and leaves only the returned
+  // ones, so the compare selects a result and is kept off the subtract.
   assign free_returned = free_count + credit_back;
   assign free_after_grant = decrement(free_returned);
-  assign free_after_answer = free_returned - (cred_pending ? CRED_W'(cred_got) : '0);
+  assign free_after_answer = (cred_pending && cred_short) ? credit_back
+      : free_returned - (cred_pending ? CRED_W'(cred_want) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,6 +58,17 @@ module lyr_sched_pick #(
     return {found[0], index[0]};
   endfunction
 
+  // Lowest set bit as a one-hot, from a prefix OR, so that no decoder follows
+  // the search. The top bit stands in when none is set, as the index tree
+  // then gives the last index.
+  function automatic logic [GROUP_W-1:0] first_low_hot(input logic [GROUP_W-1:0] bits);
+    logic [GROUP_W-1:0] below;
+    bits[GROUP_W-1] = 1'b1;
+    below = bits << 1;
+    for (int step = 1; step < GROUP_W; step *= 2) below |= below << step;
+    return bits & ~below;
+  endfunction
+
   // bits strictly above position low
   function automatic logic [GROUP_W-1:0] above(input logic [LOW_W-1:0] low);
     for (int i = 0; i < GROUP_W; i++) above[i] = LOW_W'(i) > low;
@@ -82,6 +93,7 @@ module lyr_sched_pick #(
 
   logic              s1_valid;
   logic [ GRP_W-1:0] s1_group;
+  logic [GROUPS-1:0] s1_group_hot;
   logic              s1_upper;
   logic [ LOW_W-1:0] s1_low;
 
@@ -103,16 +115,18 @@ module lyr_sched_pick #(
   // refreshed every cycle so that a stalled stage 2 sees current requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_group <= '0;
-      s1_upper <= 1'b0;
-      s1_low   <= '0;
+      s1_valid     <= 1'b0;
+      s1_group     <= '0;
+      s1_group_hot <= GROUPS'(1);
+      s1_upper     <= 1'b0;
+      s1_low       <= '0;
     end else begin
       s1_valid <= any_first[GRP_W];
       if (any_first[GRP_W]) begin
-        s1_group <= next_group;
-        s1_upper <= own_after;
-        s1_low   <= ptr_low;
+        s1_group     <= next_group;
+        s1_group_hot <= GROUPS'(1) << next_group;
+        s1_upper     <= own_after;
+        s1_low       <= ptr_low;
       end
     end
   end
@@ -126,10 +140,14 @@ module lyr_sched_pick #(
   logic               s2_load;
   logic               s2_found;
 
-  // The index in pick_idx is leaving this cycle but its request bit is still
-  // set, so it is masked here to avoid picking it twice.
+  // The group word is selected by the one-hot group, so each select fans out
+  // to one word only. The index in pick_idx is leaving this cycle but its
+  // request bit is still set, so it is masked here to avoid picking it twice.
   always_comb begin
-    s2_word = request[s1_group*GROUP_W+:GROUP_W];
+    s2_word = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      s2_word |= request[g*GROUP_W+:GROUP_W] & {GROUP_W{s1_group_hot[g]}};
+    end
     if (s1_upper) s2_word &= above(s1_low);
     if (pick_valid && pick_idx[IDX_W-1:LOW_W] == s1_group) s2_word &= ~pick_low_hot;
   end
@@ -151,8 +169,8 @@ module lyr_sched_pick #(
     end else if (s2_load) begin
       pick_valid     <= s2_found;
       pick_idx       <= {s1_group, s2_first[LOW_W-1:0]};
-      pick_group_hot <= GROUPS'(1) << s1_group;
-      pick_low_hot   <= GROUP_W'(1) << s2_first[LOW_W-1:0];
+      pick_group_hot <= s1_group_hot;
+      pick_low_hot   <= first_low_hot(s2_word);
     end
   end
 
@@ -195,6 +213,10 @@ module lyr_sched_pick #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    s2_found |-> (s2_word & ((GROUP_W'(1) << s2_first[LOW_W-1:0]) - 1'b1)) == '0)
   else $error("lyr_sched_pick: a lower requested index was passed over");
+  a_group_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_group_hot == GROUPS'(1) << s1_group)
+  else $error("lyr_sched_pick: decoded group differs from its index");
+
   a_pick_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pick_group_hot == GROUPS'(1) << pick_idx[IDX_W-1:LOW_W]
