@@ -69,6 +69,20 @@ module lyr_sched_pick #(
     return bits & ~below;
   endfunction
 
+  function automatic logic [GROUPS-1:0] first_group_hot(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < GROUPS; step *= 2) below |= below << step;
+    return bits & ~below;
+  endfunction
+
+  // request word of a one-hot group, so that each select fans out to one word
+  function automatic logic [GROUP_W-1:0] group_word(input logic [WIDTH-1:0] bits,
+                                                    input logic [GROUPS-1:0] hot);
+    group_word = '0;
+    for (int g = 0; g < GROUPS; g++) group_word |= bits[g*GROUP_W+:GROUP_W] & {GROUP_W{hot[g]}};
+  endfunction
+
   // bits strictly above position low
   function automatic logic [GROUP_W-1:0] above(input logic [LOW_W-1:0] low);
     for (int i = 0; i < GROUP_W; i++) above[i] = LOW_W'(i) > low;
@@ -84,12 +98,14 @@ module lyr_sched_pick #(
 
   // round-robin pointer, the last index picked
   logic [ GRP_W-1:0] ptr_group;
+  logic [GROUPS-1:0] ptr_group_hot;
   logic [ LOW_W-1:0] ptr_low;
   logic [GROUPS-1:0] group_any;
   logic              own_after;
   logic [   GRP_W:0] later_first;
   logic [   GRP_W:0] any_first;
   logic [ GRP_W-1:0] next_group;
+  logic [GROUPS-1:0] next_group_hot;
 
   logic              s1_valid;
   logic [ GRP_W-1:0] s1_group;
@@ -101,15 +117,23 @@ module lyr_sched_pick #(
     for (int g = 0; g < GROUPS; g++) group_any[g] = |request[g*GROUP_W+:GROUP_W];
   end
 
-  assign own_after   = |(request[ptr_group*GROUP_W+:GROUP_W] & above(ptr_low));
+  assign own_after   = |(group_word(request, ptr_group_hot) & above(ptr_low));
 
   assign later_first = first_group(group_any & groups_above(ptr_group));
   assign any_first   = first_group(group_any);
 
+  // the one-hot group comes from its own search, not from a decoder
   always_comb begin
-    if (own_after) next_group = ptr_group;
-    else if (later_first[GRP_W]) next_group = later_first[GRP_W-1:0];
-    else next_group = any_first[GRP_W-1:0];
+    if (own_after) begin
+      next_group     = ptr_group;
+      next_group_hot = ptr_group_hot;
+    end else if (later_first[GRP_W]) begin
+      next_group     = later_first[GRP_W-1:0];
+      next_group_hot = first_group_hot(group_any & groups_above(ptr_group));
+    end else begin
+      next_group     = any_first[GRP_W-1:0];
+      next_group_hot = first_group_hot(group_any);
+    end
   end
 
   // refreshed every cycle so that a stalled stage 2 sees current requests
@@ -124,7 +148,7 @@ module lyr_sched_pick #(
       s1_valid <= any_first[GRP_W];
       if (any_first[GRP_W]) begin
         s1_group     <= next_group;
-        s1_group_hot <= GROUPS'(1) << next_group;
+        s1_group_hot <= next_group_hot;
         s1_upper     <= own_after;
         s1_low       <= ptr_low;
       end
@@ -140,14 +164,10 @@ module lyr_sched_pick #(
   logic               s2_load;
   logic               s2_found;
 
-  // The group word is selected by the one-hot group, so each select fans out
-  // to one word only. The index in pick_idx is leaving this cycle but its
-  // request bit is still set, so it is masked here to avoid picking it twice.
+  // The index in pick_idx is leaving this cycle but its request bit is still
+  // set, so it is masked here to avoid picking it twice.
   always_comb begin
-    s2_word = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      s2_word |= request[g*GROUP_W+:GROUP_W] & {GROUP_W{s1_group_hot[g]}};
-    end
+    s2_word = group_word(request, s1_group_hot);
     if (s1_upper) s2_word &= above(s1_low);
     if (pick_valid && pick_idx[IDX_W-1:LOW_W] == s1_group) s2_word &= ~pick_low_hot;
   end
@@ -176,11 +196,13 @@ module lyr_sched_pick #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ptr_group <= '1;
-      ptr_low   <= '1;
+      ptr_group     <= '1;
+      ptr_group_hot <= {1'b1, {(GROUPS - 1) {1'b0}}};
+      ptr_low       <= '1;
     end else if (s2_load && s2_found) begin
-      ptr_group <= s1_group;
-      ptr_low   <= s2_first[LOW_W-1:0];
+      ptr_group     <= s1_group;
+      ptr_group_hot <= s1_group_hot;
+      ptr_low       <= s2_first[LOW_W-1:0];
     end
   end
 
@@ -214,7 +236,8 @@ module lyr_sched_pick #(
                    s2_found |-> (s2_word & ((GROUP_W'(1) << s2_first[LOW_W-1:0]) - 1'b1)) == '0)
   else $error("lyr_sched_pick: a lower requested index was passed over");
   a_group_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_group_hot == GROUPS'(1) << s1_group)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s1_group_hot == GROUPS'(1) << s1_group && ptr_group_hot == GROUPS'(1) << ptr_group)
   else $error("lyr_sched_pick: decoded group differs from its index");
 
   a_pick_decoded :
