@@ -1056,7 +1056,7 @@ offered, an RNR expiry waits for the unit, or the unit searches a QP's list for 
 error (three cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
 count again, because the recovery of another QP can come first. The top level asserts the bound, and the
 retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
-the top-level tests is 29 cycles, and the longest wait of a job at the pick stage is 7 cycles.
+the top-level tests is 31 cycles, and the longest wait of a job at the pick stage is 22 cycles.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
