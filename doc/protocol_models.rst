@@ -138,8 +138,8 @@ applies releases and flushes.
 
 The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
 flush record), the hold of the QP under recovery, and the record pipeline of the architecture
-(Microarchitecture, section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard
-rules stated there. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
+(Microarchitecture, section 4.2) in its earlier form, with five stages P, C, B, W and F (section 3.4) and
+the pick and hazard rules of that form. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
 list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked
 per QP, and free entries are linked from a free head. The table and the link RAM have one read and one write
 port, and the pool has one port. A row is read in P and reaches C in the next cycle. F forwards the row it
@@ -299,6 +299,14 @@ HEAD, SEARCH, CTX and TRUNC take one cycle together, and APPLY cuts the list and
 is safe only because a recovery job runs alone. The pool has just the entries the workload can use, so the
 rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
 that it is not.
+
+The model follows the record pipeline as it was before the memory commands of the retransmit unit were
+registered. It has no read stage A, one slot in B, a walk that reads one entry per cycle with no early head
+read, and a free list that takes retired chains at its head. The read stage, the two-slot bound stage, the
+early head read and the append at the free list's tail are covered by the unit tests and assertions that
+Design review results, section 2, lists for them, and not by the model. The pick rule that stops ACK records
+while a configuration record waits holds in the model for every configuration record, a MODIFY to ERROR
+included.
 
 3.5 Hold acknowledgement bound in the RTL
 -----------------------------------------
