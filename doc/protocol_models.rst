@@ -138,18 +138,18 @@ applies releases and flushes.
 
 The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
 flush record), the hold of the QP under recovery, and the record pipeline of the architecture
-(Microarchitecture, section 4.2) in its earlier form, with five stages P, C, B, W and F (section 3.4) and
-the pick and hazard rules of that form. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
-list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked
-per QP, and free entries are linked from a free head. The table and the link RAM have one read and one write
-port, and the pool has one port. A row is read in P and reaches C in the next cycle. F forwards the row it
-writes to a record of the same QP in B, and to one read in F's own cycle, which takes the written row in C. F
-waits while C holds a record of its QP, and a record in B waits while one of its QP is in W or F. Every row
-write must find the row exactly as its record read it or had it forwarded. The walk reads an entry and its link
-in one cycle, registers the entry in the next and decides on it in the one after, reading ahead one entry per
-cycle. It stops on an entry that is not retired, on one that ends exactly at the acknowledged PSN, or at the
-end of the list, and n counts the entries it decided on. ACK records carry a tag, and a record completes only
-from the head of the ACK queue.
+(Microarchitecture, section 4.2) in its earlier form, with five stages P, C, B, W and F (section 3.4) and the
+pick and hazard rules of that form. The QP table row holds the oldest unacknowledged PSN, one past the newest
+tracked PSN, the list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool
+entries are linked per QP, and free entries are linked from a free head. The table and the link RAM have one
+read and one write port, and the pool has one port. A row is read in P and reaches C in the next cycle. F
+forwards the row it writes to a record of the same QP in B, and to one read in F's own cycle, which takes the
+written row in C. F waits while C holds a record of its QP, and a record in B waits while one of its QP is in
+W or F. Every row write must find the row exactly as its record read it or had it forwarded. The walk reads an
+entry and its link in one cycle, registers the entry in the next and decides on it in the one after, reading
+ahead one entry per cycle. It stops on an entry that is not retired, on one that ends exactly at the
+acknowledged PSN, or at the end of the list, and n counts the entries it decided on. ACK records carry a tag,
+and a record completes only from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
