@@ -144,18 +144,22 @@ module lyr_rtx_select
   end
 
   // issue queue, searched by QP for the ACK record about to be picked
-  issue_rec_t                 iss_mem    [ISS_DEPTH];
+  issue_rec_t                 iss_mem     [ISS_DEPTH];
   logic       [ISS_PTR_W-1:0] iss_wr_ptr;
   logic       [ISS_PTR_W-1:0] iss_rd_ptr;
   logic       [ISS_CNT_W-1:0] iss_count;
   logic                       iss_push;
   logic                       iss_pop;
   logic       [ISS_DEPTH-1:0] iss_names;
+  logic       [ISS_PTR_W-1:0] iss_rd_next;
+  issue_rec_t                 iss_stay;
+  issue_rec_t                 iss_next;
+  issue_rec_t                 iss_head_q;
 
   assign iss_ready      = iss_count != ISS_CNT_W'(ISS_DEPTH) && ready_en;
   assign iss_push       = iss_valid && iss_ready;
   assign iss_head_valid = iss_count != '0;
-  assign iss_head       = iss_mem[iss_rd_ptr];
+  assign iss_head       = iss_head_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +175,17 @@ module lyr_rtx_select
 
   always_ff @(posedge clk) begin
     if (iss_push) iss_mem[iss_wr_ptr] <= iss;
+  end
+
+  // The head is kept in a register of its own, so the pick's stage compares
+  // start from a flop rather than the queue's read mux. Both candidates are
+  // read ahead, and the pop only chooses between them.
+  assign iss_rd_next = iss_rd_ptr + 1'b1;
+  assign iss_stay    = (iss_push && iss_wr_ptr == iss_rd_ptr) ? iss : iss_mem[iss_rd_ptr];
+  assign iss_next    = (iss_push && iss_wr_ptr == iss_rd_next) ? iss : iss_mem[iss_rd_next];
+
+  always_ff @(posedge clk) begin
+    iss_head_q <= iss_pop ? iss_next : iss_stay;
   end
 
   for (genvar i = 0; i < ISS_DEPTH; i++) begin : g_iss_names
@@ -581,6 +596,12 @@ module lyr_rtx_select
   a_move_parks_acks :
   assert property (@(posedge clk) disable iff (!rst_n) want_cfg |-> !take_ack && !take_junk)
   else $error("lyr_rtx_select: ACK record picked past a queued move of QP %0d", cfg_head.qpn);
+
+  a_iss_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_head_valid |-> iss_head_q == iss_mem[
+      iss_rd_ptr
+  ])
+  else $error("lyr_rtx_select: issue queue head register differs from the queue");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
