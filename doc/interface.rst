@@ -830,7 +830,7 @@ A pending report waits for its error move while any of the following holds:
 - The retransmit unit works on another recovery. It holds one QP at a time, for a NAK or implied sequence
   error, an ACK timeout, a MODIFY to ERROR or RESET, or another QP's error move. An error move holds the
   unit from its hold request to its release, which takes the hold acknowledgement, the QP context read and
-  write, the prefetch flush, and two cycles for each tracked message of the QP ahead of the cause WQE.
+  write, the prefetch flush, and three cycles for each tracked message of the QP ahead of the cause WQE.
 - A MODIFY to ERROR or RESET of any QP waits for the unit, because it goes ahead of pending reports.
 - Pending reports of other QPs come first in round-robin order. The first pick after reset is the lowest
   pending QP number.
@@ -1026,17 +1026,20 @@ CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
-messages (n at least one) occupies the retirement walk for n + 2 cycles, or n + 3 when a Read extension's pool
-write defers its first read, and a record of another QP follows it at once, so records of different QPs that
+messages (n at least one) occupies the retirement walk for 2n + 1 cycles. It takes 2n + 2 cycles when an
+issue record used the tracking ports as the record entered the walk, and 2n + 3 when a Read extension's pool
+write also defers its first read. A record of another QP follows it at once, so records of different QPs that
 each retire one message are taken one every 3 cycles. A record of the same QP as the one before it takes that
 one's row as it is written, and starts 5 cycles after it. A record that acknowledges nothing new, or is
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
-an RNR expiry or a flush record waits for the unit.
+an RNR expiry or a flush record waits for the unit. A MODIFY to ERROR or RESET waits from the cycle in which
+the unit takes it until its move ends, the wait for its hold included.
 
 A recovery job, an RNR expiry and a flush record each run alone, and are taken only once the record pipeline
 is empty. While one of them waits, at most four issue records are picked ahead of it. After the fourth, no
-issue record is picked until the pipeline has drained and the job has been taken, so a job that waits only
-for issue records is taken within 8 cycles. Issue records are picked again once the job has left the
+issue record is picked until the pipeline has drained and the job has been taken. Issue records of one QP
+are picked one every 3 cycles and those of different QPs one every 2 cycles, so a job that waits only for
+issue records is taken within 12 cycles. Issue records are picked again once the job has left the
 pipeline. Meanwhile the issue queue can fill and the segmenter waits for it. This cannot block the job, because
 draining the pipeline needs nothing from the segmenter, and a recovery job is only ever waiting once its
 QP's HOLD_ACK has been applied. Recovery jobs go before RNR expiries, and RNR expiries before flush records.
@@ -1046,14 +1049,14 @@ its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recover
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 958 cycles, whatever the traffic. The count
+An ACK or READ_RSP record waits at the record port for at most 997 cycles, whatever the traffic. The count
 leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
 offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
 offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
-error (two cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
+error (three cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
 count again, because the recovery of another QP can come first. The top level asserts the bound, and the
 retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
-the top-level tests is 28 cycles, and the longest wait of a job at the pick stage is 7 cycles.
+the top-level tests is 31 cycles, and the longest wait of a job at the pick stage is 22 cycles.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
@@ -1063,27 +1066,27 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 +--------------------------------------------------------------------------+--------+
 | Step                                                                     | Cycles |
 +==========================================================================+========+
-| issue records of the NAK's QP queued ahead of it (8, two cycles each)    | 16     |
+| issue records of the NAK's QP queued ahead of it (8, three cycles each)  | 24     |
 +--------------------------------------------------------------------------+--------+
-| NAK in P, C and B                                                        | 3      |
+| NAK in P, A, C and B                                                     | 4      |
 +--------------------------------------------------------------------------+--------+
 | DECIDE, window check registered, hold request                            | 3      |
 +--------------------------------------------------------------------------+--------+
 | hold acknowledgement to the retransmit unit                              | 882    |
 +--------------------------------------------------------------------------+--------+
-| issue records ahead of the HOLD_ACK in the issue queue (7, two cycles    | 15     |
+| issue records ahead of the HOLD_ACK in the issue queue (7, three cycles  | 22     |
 | each) and the held bit                                                   |        |
 +--------------------------------------------------------------------------+--------+
-| issue records of other QPs picked ahead of the waiting recovery job (4,  | 8      |
-| two cycles each)                                                         |        |
+| issue records of other QPs picked ahead of the waiting recovery job (4,  | 12     |
+| three cycles each)                                                       |        |
 +--------------------------------------------------------------------------+--------+
-| recovery job in P, C, B and DECIDE                                       | 4      |
+| recovery job in P, A, C, B and DECIDE                                    | 5      |
 +--------------------------------------------------------------------------+--------+
-| walk over 16 entries that complete nothing (n + 3)                       | 19     |
+| walk over 16 entries that complete nothing (2n + 3)                      | 35     |
 +--------------------------------------------------------------------------+--------+
-| FINISH, HEAD, CTX, TRUNC, APPLY and RELEASE                              | 8      |
+| FINISH, HEAD, head entry read, CTX, TRUNC, APPLY and RELEASE             | 10     |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 958    |
+| total                                                                    | 997    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509

@@ -844,7 +844,7 @@ module lyr_rnic_tx
   // starts the count again, because a recovery of another QP may come first.
   // The longest case is a NAK at the head of the ACK queue that waits for its
   // hold, four issue records and its recovery.
-  localparam int ACK_PATH_BOUND = 958;
+  localparam int ACK_PATH_BOUND = 997;
 
   logic        rtx_qpc_read;
   logic        rtx_search;
@@ -853,7 +853,7 @@ module lyr_rnic_tx
   logic        ack_excused;
   int unsigned ack_wait_cycles;
 
-  // the search takes two cycles per entry ahead of the failed WQE
+  // the search takes three cycles per entry ahead of the failed WQE
   assign rtx_search = u_rtx.u_decide.u_recover.step_search;
   assign rtx_rnr_expiry = u_rtx.u_pick.u_select.fire_wait;
 

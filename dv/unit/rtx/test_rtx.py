@@ -1559,7 +1559,7 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_rates(dut):
-    """Issue records at one per two cycles, and one retirement per cycle in a walk."""
+    """Issue records at one per two cycles, and one retirement every two cycles in a walk."""
     bench = Bench(dut, 27)
     await bench.start()
     requesters = [Requester(bench, qpn, 0, 0) for qpn in range(16)]
@@ -1587,7 +1587,7 @@ async def test_rates(dut):
     per_ack = (span - 16 * 16) / 16
     dut._log.info("256 retirements by 16 ACKs in %d cycles, %.1f cycles of overhead per ACK",
                   span, per_ack)
-    assert span <= 16 * (16 + 8), f"retirement took {span} cycles"
+    assert span <= 16 * (2 * 16 + 8), f"retirement took {span} cycles"
     check_all_completed(bench, requesters)
 
 
@@ -1996,7 +1996,8 @@ async def test_cfg_applied(dut):
     def check(records):
         """Every record queued so far applied once, at its table write or its move's end."""
         assert len(log["queued"]) == records and len(log["applied"]) == records, log
-        ends = sorted([taken + 1 for taken in log["taken"]] + log["moved"])
+        # the row is written in C, two cycles after the pick
+        ends = sorted([taken + 2 for taken in log["taken"]] + log["moved"])
         assert log["applied"] == ends, log
         for queued, applied in zip(log["queued"], log["applied"]):
             assert applied >= queued + 2, f"record queued in cycle {queued} applied in {applied}"
@@ -2040,6 +2041,57 @@ async def test_cfg_applied(dut):
     assert [o.kind for o in bench.outcomes][2:] == ["error", "drop"]
     check(7)
     assert len(log["moved"]) == 3
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_behind_queued_modify(dut):
+    """An ACK record taken after a MODIFY to ERROR of its QP waits for the move, also while the
+    move waits for another QP's rewind and for its own hold, so every WQE of the QP is FLUSHED."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    log = {"modify": [], "ack": [], "status": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                record = unpack(RTX_CFG, int(dut.rtx_cfg.value))
+                if record["qpn"] == 33 and record["modify"]:
+                    log["modify"].append(cycle)
+            if int(dut.ack_valid.value) and int(dut.ack_ready.value):
+                if unpack(ACK, int(dut.ack.value))["qpn"] == 33:
+                    log["ack"].append(cycle)
+            if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
+                cmpl = unpack(CMPL, int(dut.cmpl.value))
+                if cmpl["qpn"] == 33:
+                    log["status"].append(cmpl["status"])
+
+    cocotb.start_soon(watch())
+    rewinding = Requester(bench, 32, 3, 7000)
+    moving = Requester(bench, 33, 4, 8000)
+    rewinding.configure()
+    moving.configure()
+    await bench.run(5)
+    rewinding.message(WQE_WRITE, 3)
+    for _ in range(3):
+        moving.message(WQE_SEND, 1)
+    await bench.drain(400)
+
+    # the move waits for QP 32's rewind, then for its own hold, with the ACK queued behind it
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 32, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    moving.modify(QPS_ERROR)
+    await bench.run(4)
+    bench.ack.queue.append({"qpn": 33, "psn": 8002})
+    await bench.drain(3000)
+
+    assert log["modify"] and log["ack"] and log["ack"][0] > log["modify"][0], log
+    assert [o.kind for o in bench.outcomes] == ["rewind", "error"]
+    assert log["status"] == [CST_FLUSHED] * 3, log
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -2646,7 +2698,8 @@ async def test_back_to_back_alternating(dut):
     start = len(bench.ack_entries)
     forwards = []
     bench.on_cycle = lambda: forwards.append(bench.cycle) if (
-        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)) else None
+        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)
+        or int(probe(dut, "b_forward").value)) else None
     for index in range(8):
         for qpn in (7, 8):
             bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
@@ -2655,7 +2708,7 @@ async def test_back_to_back_alternating(dut):
     gaps = check_entry_rate(bench, start)
     dut._log.info("two QPs: ACK records entered the walk stage %s cycles apart", gaps)
     assert max(gaps) <= WALK_CYCLES, f"two QPs in turn took {gaps}"
-    assert forwards, "no row forwarded into the row stage"
+    assert forwards, "no row forwarded to a younger record"
 
     start = len(bench.ack_entries)
     for requester in requesters:
@@ -2791,14 +2844,14 @@ async def test_nak_behind_finish_wait(dut):
     await bench.drain(2000)
     set_live_psn(bench, 10, naked.psn)
 
-    # The Read request arrives as the ACK record enters the walk, so its gate message
-    # keeps the ACK record in the finish stage in the cycle after the walk stops.
+    # The Read request arrives as the ACK record reaches the row stage, so its gate
+    # message keeps the ACK record in the finish stage in the cycle after the walk stops.
     bench.ack.queue.append({"qpn": 6, "psn": 500})
     bench.ack.queue.append({"qpn": 10, "psn": 902, "syndrome": SYN_NAK_SEQ})
     finish_waits = 0
     for _ in range(400):
         await bench.run(1)
-        if int(probe(dut, "enter_ack").value) and not reader.wqes:
+        if int(dut.c_bound.value) and not reader.wqes:
             reader.message(WQE_READ, 1)
         if int(dut.fin_valid.value) and not int(dut.finish_go.value) and int(dut.b_valid.value):
             finish_waits += 1
