@@ -9,8 +9,12 @@ PNR_DIR     := $(BUILD_DIR)/pnr
 PNR_CONFIG  := pnr/config.mk
 PNR_CHECK   := pnr/signoff.tcl
 
-# One block, the whole top at the reduced size of $(PNR_CONFIG).
-PNR_BLOCK   := $(TOP)
+# Every unit of the top is laid out alone, at full size, from $(PNR_CONFIG).
+# PNR_UNIT picks one of them, and make pnr runs them all when it is empty.
+PNR_UNITS   := $(SYNTH_UNITS)
+PNR_UNIT    ?=
+PNR_LIST    := $(or $(PNR_UNIT),$(PNR_UNITS))
+PNR_BLOCK   := $(PNR_UNIT)
 PNR_WORK    := $(CURDIR)/$(PNR_DIR)/$(PNR_BLOCK)
 PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_BLOCK)/base
 PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_BLOCK)/base
@@ -21,6 +25,7 @@ PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_BLOCK)/base
 # arrival time of the clock tree from then on.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+               PNR_UNIT=$(PNR_BLOCK) \
                WORK_HOME=$(PNR_WORK) \
                OPENROAD_EXE=$(PNR_ROUTER) \
                NUM_CORES=$(PNR_THREADS) \
@@ -32,12 +37,15 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # =============================================================================
 
 # Synthesis reads the variables of the flow, so that the netlist is built from
-# the same sources, parameters, libraries and SDC as the layout.
+# the same sources, parameters, libraries and SDC as the layout. Its stages are
+# kept beside the routed netlist for the equivalence checker, and leave the
+# netlist as it is.
 define pnr_synth
+	@test -n "$(PNR_BLOCK)" || { echo "pnr: name the unit in PNR_UNIT, one of $(PNR_UNITS)"; exit 1; }
 	@echo "== pnr: synthesis of $(PNR_BLOCK)"
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS)
 	@date +%s > $(PNR_WORK)/start
-	@$(PNR_FLOW) YOSYS_EXE=$(PNR_SYNTH) RUN_YOSYS_ARGS=--orfs run-yosys \
+	@$(PNR_FLOW) YOSYS_EXE=$(PNR_SYNTH) RUN_YOSYS_ARGS=--orfs SYNTH_GATESYN_STAGES=$(PNR_WORK)/stages run-yosys \
 	    > $(PNR_LOGS)/1_2_yosys.log 2>&1 || \
 	    { grep -E '^(ERROR|Warning)' $(PNR_LOGS)/1_2_yosys.log | grep -v LIB-010 | tail -20; \
 	      echo "pnr: synthesis failed, log in $(PNR_LOGS)/1_2_yosys.log"; exit 1; }
@@ -47,6 +55,7 @@ endef
 
 # The flow would build its own netlist again unless both files count as new.
 define pnr_layout
+	@test -n "$(PNR_BLOCK)" || { echo "pnr: name the unit in PNR_UNIT, one of $(PNR_UNITS)"; exit 1; }
 	@echo "== pnr: layout of $(PNR_BLOCK), $(PNR_THREADS) threads"
 	@rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/1_synth.sdc
 	@$(PNR_FLOW) clean_floorplan clean_place clean_cts clean_route clean_finish > /dev/null
@@ -62,6 +71,7 @@ endef
 # The check writes signoff.rpt and ends with a verdict line. A missing report
 # or verdict fails like a violation does.
 define pnr_signoff
+	@test -n "$(PNR_BLOCK)" || { echo "pnr: name the unit in PNR_UNIT, one of $(PNR_UNITS)"; exit 1; }
 	@echo "== pnr: sign-off checks of $(PNR_BLOCK)"
 	@rm -f $(PNR_WORK)/signoff.rpt
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/$(PNR_CHECK) RUN_LOG_NAME_STEM=signoff \
@@ -81,7 +91,13 @@ endef
 # Single steps
 # =============================================================================
 
-.PHONY: pnr-synth pnr-layout pnr-signoff
+.PHONY: pnr-unit pnr-synth pnr-layout pnr-signoff pnr-summary
+
+# one unit from synthesis to the checks
+pnr-unit:
+	$(call pnr_synth)
+	$(call pnr_layout)
+	$(call pnr_signoff)
 
 pnr-synth:
 	$(call pnr_synth)
@@ -93,3 +109,12 @@ pnr-layout:
 
 pnr-signoff:
 	$(call pnr_signoff)
+
+# the verdict of every unit in the list, from its last check
+pnr-summary:
+	@echo "== pnr: verdicts"
+	@for unit in $(PNR_LIST); do \
+	    report=$(PNR_DIR)/$$unit/signoff.rpt; \
+	    verdict=$$(sed -n 's/^verdict: //p' $$report 2>/dev/null); \
+	    printf '  %-18s %s\n' $$unit "$${verdict:-no report}"; \
+	done
