@@ -92,13 +92,15 @@ synth:
 .PHONY: pnr
 
 # outside CI
-# The layout checks and the netlist checks both run, so that one failure does
+# Every unit is laid out at full size, or only the one named in PNR_UNIT. The
+# units, their checks and the netlist checks all run, so that one failure does
 # not hide the others.
 pnr:
-	$(call pnr_synth)
-	$(call pnr_layout)
 	@status=0; \
-	$(MAKE) --no-print-directory pnr-signoff || status=1; \
+	for unit in $(PNR_LIST); do \
+	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-summary PNR_UNIT=$(PNR_UNIT); \
 	$(MAKE) --no-print-directory gates || status=1; \
 	exit $$status
 

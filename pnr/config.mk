@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : layout of lyr_rnic_tx at the reduced size
+# config.mk : layout of one unit of lyr_rnic_tx at full size
 # =============================================================================
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -8,19 +8,17 @@ PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # Design
 # =============================================================================
 
+# The unit is one instance of the top, named by PNR_UNIT and laid out alone at
+# its default, full-size parameters. The constraint file takes the unit's port
+# delays from its name.
+
 export PLATFORM        = asap7
-export DESIGN_NAME     = lyr_rnic_tx
-export DESIGN_NICKNAME = lyr_rnic_tx
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
 
 export VERILOG_FILES   = $(addprefix $(PROJECT_DIR)/,$(shell cat $(PROJECT_DIR)/rtl/lyr_rnic_tx.f))
 export VERILOG_DEFINES = -D LYR_ASAP7
 export SDC_FILE        = $(PROJECT_DIR)/syn/lyr_rnic_tx.sdc
-
-# Reduced size of the whole top. Every unit, port and pipeline stage stays, and
-# only the per-QP state, the WQE buffer, the tracking pool, the response queue
-# and the CQ table shrink. Widths stay those of the full size, so QPNs from 128
-# and CQNs from 8 up fall outside the arrays.
-export VERILOG_TOP_PARAMS = CFG '{num_qp:128,wqe_slots:32,qp_slot_cap:16,read_tags:32,rob_regions:48,track_entries:640,psn_credits:512,rsp_queue:16,frame_fifo:64,checkout:8,num_cq:8}
 
 # =============================================================================
 # Macros
@@ -32,8 +30,9 @@ MACROS = $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/lyr_asap7_models.f))
 # the signal pins, under the 0.072 um that wide metal needs, so every wire into
 # a pin beside a stripe is a violation. The layout reads a copy with the stripes
 # pulled back to 0.096 um, where the 64x64 register file has them. The copy is
-# made outside the repository at every run.
-MACRO_LEF_DIR ?= $(or $(TMPDIR),/tmp)/lyr_rnic_tx_pnr_lef
+# made outside the repository at every run, one for each unit, so that
+# layouts of two units can run at once.
+MACRO_LEF_DIR ?= $(or $(TMPDIR),/tmp)/lyr_rnic_tx_pnr_lef/$(PNR_UNIT)
 TRIMMED_MACROS = fakeregfile_128x64
 $(foreach macro,$(TRIMMED_MACROS),$(shell mkdir -p $(MACRO_LEF_DIR) && \
     sed -e 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
@@ -44,8 +43,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(if $(filter $(TRIMMED_MACRO
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO    = 5 5
-export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/macro_place.tcl
+export MACRO_PLACE_HALO = 5 5
 
 # =============================================================================
 # Corners
@@ -71,14 +69,43 @@ $(foreach step,$(STEPS_AFTER_SYNTHESIS),$(eval export PRE_$(step)_TCL = $(CORNER
 # Floorplan and placement
 # =============================================================================
 
-export CORE_UTILIZATION  = 45
-export CORE_ASPECT_RATIO = 1
+# Units with few cells and several hundred ports get a low utilization, so that
+# the edges hold the pins. The payload DMA's core is twice as wide as it is
+# tall, for the two tiers of reorder buffer register files along its bottom
+# edge. The retransmit unit's macros take most of its area.
+#
+#                             utilization  aspect  density  macro placement
+FLOORPLAN_lyr_regs          = 45           1       0.60     -
+FLOORPLAN_lyr_sched         = 45           1       0.60     -
+FLOORPLAN_lyr_wqe_prefetch  = 40           1       0.60     -
+FLOORPLAN_lyr_qpc_store     = 40           1       0.60     -
+FLOORPLAN_lyr_segmenter     = 45           1       0.60     -
+FLOORPLAN_lyr_payload_dma   = 40           0.5     0.60     macro_place.tcl
+FLOORPLAN_lyr_hdr_builder   = 45           1       0.60     -
+FLOORPLAN_lyr_icrc_closer   = 45           1       0.60     -
+FLOORPLAN_lyr_rtx           = 30           1       0.60     rtx_macros.tcl
+FLOORPLAN_lyr_cmpl_writer   = 35           1       0.60     -
+FLOORPLAN_lyr_rec_demux     = 25           1       0.60     -
+FLOORPLAN_lyr_axi_master    = 25           1       0.60     -
+
+UNIT_FLOORPLAN = $(or $(FLOORPLAN_$(PNR_UNIT)),$(error no floorplan for unit $(PNR_UNIT)))
+
+export CORE_UTILIZATION  = $(word 1,$(UNIT_FLOORPLAN))
+export CORE_ASPECT_RATIO = $(word 2,$(UNIT_FLOORPLAN))
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = $(word 3,$(UNIT_FLOORPLAN))
+
+ifneq ($(word 4,$(UNIT_FLOORPLAN)),-)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/$(word 4,$(UNIT_FLOORPLAN))
+endif
 
 # =============================================================================
 # Timing repair
 # =============================================================================
 
+# Hold is repaired to 20 ps above its check, because the repair times the
+# wires by their global routes and a path repaired to 5 ps still missed by a
+# fraction of a picosecond on the extracted layout. The check itself still
+# fails only on negative slack.
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN  = 5
+export HOLD_SLACK_MARGIN  = 20

@@ -31,7 +31,7 @@ proc snap {value step} {
 # macros by bank
 set rob_macros {}
 foreach inst [$block getInsts] {
-  if {[regexp {^u_dma\.u_rob\.g_bank\\?\[(\d+)\\?\]\..*g_row\\?\[(\d+)\\?\]\..*g_col\\?\[(\d+)\\?\]\..*u_macro$} \
+  if {[regexp {^(?:u_dma\.)?u_rob\.g_bank\\?\[(\d+)\\?\]\..*g_row\\?\[(\d+)\\?\]\..*g_col\\?\[(\d+)\\?\]\..*u_macro$} \
          [$inst getName] -> bank row col]} {
     lappend rob_macros [list $bank $row $col $inst]
   }
