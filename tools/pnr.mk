@@ -51,6 +51,7 @@ define pnr_synth
 	      echo "pnr: synthesis failed, log in $(PNR_LOGS)/1_2_yosys.log"; exit 1; }
 	@grep -h '^Note: \[FLOW-04[0-6]\]' $(PNR_LOGS)/1_2_yosys.log
 	@cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start) )) > $(PNR_WORK)/synth_seconds
 endef
 
 # The flow would build its own netlist again unless both files count as new.
@@ -60,6 +61,7 @@ define pnr_layout
 	@rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/1_synth.sdc
 	@$(PNR_FLOW) clean_floorplan clean_place clean_cts clean_route clean_finish > /dev/null
 	@rm -f $(PNR_WORK)/final.v
+	@date +%s > $(PNR_WORK)/layout_start
 	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	    > $(PNR_LOGS)/flow.log 2>&1; \
 	status=$$?; \
@@ -80,8 +82,8 @@ define pnr_signoff
 	if [ ! -s $(PNR_WORK)/signoff.rpt ]; then \
 	    tail -20 $(PNR_LOGS)/signoff.run.log; echo "pnr: the sign-off check did not run (exit code $$status)"; exit 1; fi; \
 	cat $(PNR_WORK)/signoff.rpt; \
-	if [ -f $(PNR_WORK)/start ]; then \
-	    echo "run time: $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start) )) s from synthesis to sign-off on $(PNR_THREADS) threads"; fi; \
+	if [ -f $(PNR_WORK)/synth_seconds ] && [ -f $(PNR_WORK)/layout_start ]; then \
+	    echo "run time: $$(cat $(PNR_WORK)/synth_seconds) s synthesis, $$(( $$(date +%s) - $$(cat $(PNR_WORK)/layout_start) )) s layout and checks, on $(PNR_THREADS) threads"; fi; \
 	echo "routed netlist: $(PNR_WORK)/final.v"; \
 	[ $$status -eq 0 ] || { echo "pnr: the sign-off check ended with exit code $$status"; exit 1; }; \
 	grep -qx 'verdict: pass' $(PNR_WORK)/signoff.rpt
