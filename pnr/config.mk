@@ -109,3 +109,8 @@ endif
 # fails only on negative slack.
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 20
+
+# The flow's hold repair stops at buffers for 20 % of the cells, which left
+# register paths short of hold at BC, so hold is repaired once more after the
+# clock tree without that cap.
+export POST_CTS_TCL = $(PROJECT_DIR)/pnr/hold_repair.tcl
