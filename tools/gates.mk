@@ -7,10 +7,10 @@ EQUIV ?= eqcheck
 GATES_DIR     := $(BUILD_DIR)/gates
 GATES_THREADS ?= 3
 EQUIV_WALL_S  ?= 2400
-EQUIV_RSS_GB  ?= 12
+EQUIV_RSS_GB  ?= 8
 
-# Registers are related only from reset on, as the netlist may code a state
-# machine otherwise. The cycles cover the reset synchronizer.
+# Registers are related from a reset held for four cycles on, as the netlist
+# may code a state machine otherwise.
 EQUIV_RESET_CYCLES ?= 4
 
 # Registers without a reset hold datapath values only, so they may start at
@@ -20,14 +20,23 @@ EQUIV_UNSET ?= chosen_after_reset
 
 SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
 
-# routed netlist, the stages of its synthesis if kept, and the top parameters
-# of its reduced size from the layout config
-ROUTED_NETLIST ?= $(BUILD_DIR)/pnr/$(TOP)/final.v
-ROUTED_STAGES  ?= $(wildcard $(BUILD_DIR)/pnr/$(TOP)/stages)
-ROUTED_CONFIG  ?= pnr/config.mk
-ROUTED_PARAMS  ?= $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *CFG *//p' $(ROUTED_CONFIG) 2>/dev/null)
+# The whole top is too large for one proof, so every unit is proved alone at
+# full size, against its own synthesis and against its own layout.
+EQUIV_UNITS ?= $(SYNTH_UNITS)
+UNIT        ?=
 
-.PHONY: gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim gates-test
+# unit synthesis with its stages
+UNIT_SYNTH_DIR = $(GATES_DIR)/synth/$(UNIT)
+UNIT_NETLIST   = $(UNIT_SYNTH_DIR)/$(UNIT).v
+UNIT_STAGES    = $(UNIT_SYNTH_DIR)/stages
+
+# Each unit's layout leaves its routed netlist and the stages of its synthesis
+# in a folder of its own below PNR_UNITS_DIR.
+PNR_UNITS_DIR ?= $(BUILD_DIR)/pnr
+ROUTED_NETLIST = $(PNR_UNITS_DIR)/$(UNIT)/final.v
+ROUTED_STAGES  = $(wildcard $(PNR_UNITS_DIR)/$(UNIT)/stages)
+
+.PHONY: gates gates-equiv gates-equiv-synth gates-equiv-routed gates-synth-unit gates-sim gates-test
 
 # every check runs, so that one failure does not hide the others
 gates:
@@ -38,40 +47,61 @@ gates:
 # =============================================================================
 
 # The checker is guided by the inner stages of the run that wrote the netlist,
-# so every full synthesis keeps them beside it. They leave the netlist as it is.
+# so every synthesis keeps them beside it. They leave the netlist as it is.
 SYNTH_STAGES := $(SYNTH_DIR)/stages
 
 synth: SYNTH_ENV += SYNTH_STAGES='$(SYNTH_STAGES)'
+
+define need_unit
+	@test -n "$(filter $(UNIT),$(EQUIV_UNITS))" -a -n "$(UNIT)" || \
+	    { echo "equiv: name one unit, UNIT=<$(EQUIV_UNITS)>"; exit 1; }
+endef
+
+# one unit as the top, at full size, with the settings of the full synthesis
+gates-synth-unit:
+	$(need_unit)
+	@mkdir -p $(UNIT_SYNTH_DIR)
+	@rm -rf $(UNIT_STAGES) $(UNIT_NETLIST)
+	@echo "== equiv: synthesis of $(UNIT) alone, $(GATES_THREADS) threads"
+	@start=$$(date +%s); \
+	$(SYNTH_ENV) SYNTH_TOP='$(UNIT)' SYNTH_UNITS='' SYNTH_OUT='$(UNIT_SYNTH_DIR)' \
+	    SYNTH_STAGES='$(UNIT_STAGES)' SYNTH_THREADS='$(GATES_THREADS)' \
+	    $(SYNTH) --no-guess --allow $(SYNTH_ALLOW) --run-record $(UNIT_SYNTH_DIR)/run.json \
+	    tools/synth.tcl > $(UNIT_SYNTH_DIR)/synth.log 2>&1; \
+	status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	sed -n 's/^Note: \[FLOW-040\] /synth: $(UNIT): /p' $(UNIT_SYNTH_DIR)/synth.log; \
+	echo "synth: $(UNIT): exit code $$status after $$seconds s, log in $(UNIT_SYNTH_DIR)"; \
+	[ $$status -eq 0 ] && [ -s $(UNIT_NETLIST) ] && [ -d $(UNIT_STAGES) ]
 
 # =============================================================================
 # Equivalence
 # =============================================================================
 
 EQUIV_LIBS     = $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)
-EQUIV_REF_ARGS = --top $(TOP) $(addprefix --lib ,$(EQUIV_LIBS)) -D LYR_ASAP7 \
-                 -f $(MODEL_LIST) -f $(FILELIST)
+EQUIV_REF_ARGS = $(addprefix --lib ,$(EQUIV_LIBS)) -D LYR_ASAP7 -f $(MODEL_LIST) -f $(FILELIST)
 
 # The checker refuses links and inputs in its own folder, so every input is
 # copied into in/ below the folder that it runs in.
 #
-# $(call equiv_job,NAME,NETLIST,STAGES,REFERENCE_ARGS) proves one netlist
-# equal to the RTL. Exit code 0 is the only pass: 1 is a difference, 2 no
-# answer within the budget, 3 and above a refused input.
+# $(call equiv_job,NAME,TOP,NETLIST,STAGES) proves one netlist equal to the
+# RTL of TOP. Exit code 0 is the only pass: 1 is a difference, 2 no answer
+# within the budget, 3 and above a refused input.
 define equiv_job
-	@test -s $(2) || { echo "equiv: $(1): no netlist at $(2)"; exit 1; }
-	@echo "== equiv: $(1) netlist against the RTL"
+	@test -s $(3) || { echo "equiv: $(1): no netlist at $(3)"; exit 1; }
+	@echo "== equiv: $(1) netlist against the RTL, $(GATES_THREADS) threads, budget $(EQUIV_WALL_S) s"
 	@rm -rf $(GATES_DIR)/equiv/$(1) && mkdir -p $(GATES_DIR)/equiv/$(1)/in
-	@$(SYNTH) ref $(EQUIV_REF_ARGS) $(4) \
+	@$(SYNTH) ref --top $(2) $(EQUIV_REF_ARGS) \
 	    -o $(GATES_DIR)/equiv/$(1)/in/ref.v --findings $(GATES_DIR)/equiv/$(1)/ref.findings \
 	    > $(GATES_DIR)/equiv/$(1)/ref.log 2>&1 \
 	    || { tail -20 $(GATES_DIR)/equiv/$(1)/ref.log; echo "equiv: $(1): no reference"; exit 1; }
-	@cp $(2) $(GATES_DIR)/equiv/$(1)/in/net.v
-	@if [ -n "$(3)" ]; then cp -r $(3) $(GATES_DIR)/equiv/$(1)/in/stages; fi
+	@cp $(3) $(GATES_DIR)/equiv/$(1)/in/net.v
+	@if [ -n "$(4)" ]; then cp -r $(4) $(GATES_DIR)/equiv/$(1)/in/stages; fi
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(TOP)'"; \
-	   echo "verilog_design2_top: '$(TOP)'"; \
+	   echo "verilog_design1_top: '$(2)'"; \
+	   echo "verilog_design2_top: '$(2)'"; \
 	   echo "liberty_files: [$(foreach lib,$(EQUIV_LIBS),'$(lib)',)]" | sed 's/,]$$/]/'; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
@@ -80,31 +110,37 @@ define equiv_job
 	   echo "reset: {rst_n: 0}"; \
 	   echo "reset_cycles: $(EQUIV_RESET_CYCLES)"; \
 	   echo "unset_registers: $(EQUIV_UNSET)"; \
-	   if [ -n "$(3)" ]; then echo "hints: ['in/stages']"; fi; \
+	   if [ -n "$(4)" ]; then echo "hints: ['in/stages']"; fi; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'equiv.log'"; \
 	   echo "threads: $(GATES_THREADS)"; \
 	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
 	   echo "budget_rss_gb: $(EQUIV_RSS_GB)"; } > $(GATES_DIR)/equiv/$(1)/job.yaml
-	@start=$$(date +%s); \
+	@cells=$$(grep -E '^ *[A-Za-z_][A-Za-z0-9_]* +[^ (]+ *\(' $(GATES_DIR)/equiv/$(1)/in/net.v | grep -cv '^ *module '); \
+	start=$$(date +%s); \
 	cd $(GATES_DIR)/equiv/$(1) && $(EQUIV) --config job.yaml > run.log 2>&1; \
 	status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	grep -h 'Verdict' run.log | tail -1; \
-	echo "equiv: $(1): exit code $$status after $$seconds s, log in $(GATES_DIR)/equiv/$(1)"; \
+	grep -h 'Verdict' run.log | tail -1 | sed 's/^.*Verdict/Verdict/'; \
+	echo "equiv: $(1): $$cells cells, exit code $$status after $$seconds s, log in $(GATES_DIR)/equiv/$(1)"; \
 	exit $$status
 endef
 
+# every unit, synthesized and routed
 gates-equiv:
-	@$(MAKE) --no-print-directory -k gates-equiv-synth gates-equiv-routed
+	@status=0; \
+	for unit in $(EQUIV_UNITS); do \
+	    $(MAKE) --no-print-directory gates-equiv-synth UNIT=$$unit || status=1; \
+	    $(MAKE) --no-print-directory gates-equiv-routed UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
 
-gates-equiv-synth:
-	@test -d $(SYNTH_STAGES) || { echo "equiv: synth: no stages in $(SYNTH_STAGES), run make synth"; exit 1; }
-	$(call equiv_job,synth,$(SYNTH_NETLIST),$(SYNTH_STAGES),)
+gates-equiv-synth: gates-synth-unit
+	$(call equiv_job,synth/$(UNIT),$(UNIT),$(UNIT_NETLIST),$(UNIT_STAGES))
 
 gates-equiv-routed:
-	@test -n "$(ROUTED_PARAMS)" || { echo "equiv: routed: no top parameters in $(ROUTED_CONFIG)"; exit 1; }
-	$(call equiv_job,routed,$(ROUTED_NETLIST),$(ROUTED_STAGES),-G "CFG=$(ROUTED_PARAMS)")
+	$(need_unit)
+	$(call equiv_job,routed/$(UNIT),$(UNIT),$(ROUTED_NETLIST),$(ROUTED_STAGES))
 
 # =============================================================================
 # Gate-level simulation

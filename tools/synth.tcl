@@ -106,7 +106,7 @@ set macro_libs [setting SYNTH_MACRO_LIBS]
 set lefs       [setting SYNTH_LEFS]
 set wire_rc    [setting SYNTH_WIRE_RC]
 set dont_use   [setting SYNTH_DONT_USE]
-set units      [setting SYNTH_UNITS]
+set units      [expr {[info exists ::env(SYNTH_UNITS)] ? [string trim $::env(SYNTH_UNITS)] : ""}]
 set reset      [setting SYNTH_RESET]
 set sdc        [setting SYNTH_SDC]
 set threads    [setting SYNTH_THREADS]
@@ -150,17 +150,22 @@ foreach define $defines {
 }
 
 read_rtl -top $top {*}$define_args $sources
-set_keep_hierarchy $units
+if {[llength $units] > 0} {
+  set_keep_hierarchy $units
+}
 set_reset_inputs $reset
 set_thread_count $threads
 read_sdc $sdc
 
-# unit instances, found before the hierarchy is mapped
+# unit instances, found before the hierarchy is mapped. A unit synthesized
+# alone keeps no modules.
 set unit_module [dict create]
-foreach cell [get_cells -filter {is_hierarchical == true} *] {
-  set module [get_property $cell ref_name]
-  if {$module in $units} {
-    dict set unit_module [get_full_name $cell] $module
+if {[llength $units] > 0} {
+  foreach cell [get_cells -filter {is_hierarchical == true} *] {
+    set module [get_property $cell ref_name]
+    if {$module in $units} {
+      dict set unit_module [get_full_name $cell] $module
+    }
   }
 }
 foreach module $units {
