@@ -13,10 +13,11 @@ EQUIV_RSS_GB  ?= 8
 # may code a state machine otherwise.
 EQUIV_RESET_CYCLES ?= 4
 
-# Registers without a reset hold datapath values only, so they may start at
-# any value that the reset leaves them, taken alike in both designs. A pass
-# under this key says so in its pass line.
-EQUIV_UNSET ?= chosen_after_reset
+# Registers without a reset power up as the checker's default takes them, so
+# a pass names no assumption on them. Every unit passes so, and the weaker
+# chosen_after_reset is left for a netlist that needs it, which then says so
+# in its pass line.
+EQUIV_UNSET ?= fixed
 
 SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
 
