@@ -248,6 +248,7 @@ module lyr_rtx
   logic                         implied_set;
   logic                         ack_cancel;
   logic                         flush_write;
+  logic                         flush_clear;
   logic        [CMPL_CNT_W-1:0] cmpl_count;
 
   // memories
@@ -627,6 +628,7 @@ module lyr_rtx
       .implied_set     (implied_set),
       .ack_cancel      (ack_cancel),
       .flush_write     (flush_write),
+      .flush_clear     (flush_clear),
       .cmpl_room       (cmpl_room),
       .cmpl_count      (cmpl_count),
       .cmpl_valid      (cmpl_valid),
@@ -663,6 +665,7 @@ module lyr_rtx
       .list_was_empty(list_was_empty),
       .row_update    (row_update),
       .flush_write   (flush_write),
+      .flush_clear   (flush_clear),
       .state         (state),
       .row_key       (row_key),
       .fire_write    (fire_write),

@@ -127,6 +127,7 @@ module lyr_rtx_finish
 
     // completions and credits
     output logic                   flush_write,
+    output logic                   flush_clear,
     output logic                   cmpl_room,
     output logic  [CMPL_CNT_W-1:0] cmpl_count,
     output logic                   cmpl_valid,
@@ -347,7 +348,8 @@ module lyr_rtx_finish
   assign flush_hit = c_known && row_rdata.state == QPS_ERROR;
   assign flush_match = row_rdata.mode.fail.cause.valid
       && row_rdata.mode.fail.cause.wqe_idx == flush_q.wqe_idx;
-  assign flush_write = c_flush && flush_hit && flush_match;
+  assign flush_write = c_flush && c_known;
+  assign flush_clear = flush_hit && flush_match;
   assign cmpl_push = retire && retire_done || c_flush && flush_hit;
   assign cmpl_room = cmpl_count < CMPL_CNT_W'(CMPL_DEPTH);
 

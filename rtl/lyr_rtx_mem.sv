@@ -36,6 +36,7 @@ module lyr_rtx_mem
     input logic                   list_was_empty,
     input row_t                   row_update,
     input logic                   flush_write,
+    input logic                   flush_clear,
 
     // walk stage and recovery
     input state_e             state,
@@ -199,14 +200,6 @@ module lyr_rtx_mem
       pool_wdata.done     = c_iss.done;
     end
 
-    // a flush record consumes the error cause
-    if (flush_write) begin
-      row_we                          = 1'b1;
-      row_waddr                       = c_qpn;
-      row_wdata                       = row_rdata;
-      row_wdata.mode.fail.cause.valid = 1'b0;
-    end
-
     // end of an RNR wait
     if (fire_write) begin
       row_we    = 1'b1;
@@ -264,6 +257,17 @@ module lyr_rtx_mem
         link_waddr = free_tail;
         link_wdata = row_q.head;
       end
+    end
+
+    // A flush record writes its row back whatever the row holds, so that the
+    // write selects carry no compare of the read data. Flush records run
+    // alone, so the write meets no other update of the row. Only the cause
+    // bit can change, cleared when the record completes the cause WQE.
+    if (flush_write) begin
+      row_we                          = 1'b1;
+      row_waddr                       = c_qpn;
+      row_wdata                       = row_rdata;
+      row_wdata.mode.fail.cause.valid = row_rdata.mode.fail.cause.valid && !flush_clear;
     end
 
     // Take an entry off the free list and write it. The pick's decisions come
