@@ -142,6 +142,7 @@ module lyr_rtx_errors
   logic [NUM_QP/32-1:0] pick_group_unused;
   logic [         31:0] pick_low_unused;
   logic                 index_re;
+  logic                 index_sent;
   logic                 index_read;
   logic [   WIDX_W-1:0] index_rdata;
   logic                 head_loaded;
@@ -161,9 +162,11 @@ module lyr_rtx_errors
       .pick_taken    (err_pop || pick_drop)
   );
 
+  // Staged, so that the pick drives row registers and not the macro pins.
   lyr_ram_1r1w #(
-      .DEPTH(NUM_QP),
-      .WIDTH(WIDX_W)
+      .DEPTH (NUM_QP),
+      .WIDTH (WIDX_W),
+      .STAGED(1'b1)
   ) u_index_ram (
       .clk  (clk),
       .re   (index_re),
@@ -174,16 +177,18 @@ module lyr_rtx_errors
       .wdata(in_err.wqe_idx)
   );
 
-  // one read per picked QP
-  assign index_re = pick_valid && !head_loaded && !index_read && !pick_drop;
+  // One read per picked QP. A read in flight for a released pick is ignored.
+  assign index_re = pick_valid && !head_loaded && !index_sent && !index_read && !pick_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      index_sent  <= 1'b0;
       index_read  <= 1'b0;
       head_loaded <= 1'b0;
       head_idx    <= '0;
     end else begin
-      index_read <= index_re;
+      index_sent <= index_re;
+      index_read <= index_sent && !pick_drop;
       if (err_pop || pick_drop) head_loaded <= 1'b0;
       else if (index_read) head_loaded <= 1'b1;
       if (index_read) head_idx <= index_rdata;
