@@ -38,23 +38,25 @@ module lyr_rtx_errors
   // because the hold of a QP reported earlier can wait on reorder regions
   // that only the streamer frees.
 
-  logic                  in_valid;
-  rd_err_t               in_err;
-  logic    [ NUM_QP-1:0] pending;
-  logic    [ NUM_QP-1:0] pending_set;
-  logic    [ NUM_QP-1:0] pending_clear;
-  logic                  pick_valid;
-  logic    [  QPN_W-1:0] pick_qpn;
-  logic                  in_new;
-  logic                  in_pending;
-  logic    [COUNT_W-1:0] pending_count;
-  logic                  drop_valid;
-  logic    [  QPN_W-1:0] drop_qpn;
-  logic                  drop_hit;
-  logic                  drop_now;
-  logic                  pick_drop;
-  logic    [ NUM_QP-1:0] pending_drop;
-  logic    [ NUM_QP-1:0] request_drop;
+  logic                    in_valid;
+  rd_err_t                 in_err;
+  logic    [   NUM_QP-1:0] pending;
+  logic    [   NUM_QP-1:0] pending_set;
+  logic    [   NUM_QP-1:0] pending_clear;
+  logic                    pick_valid;
+  logic    [    QPN_W-1:0] pick_qpn;
+  logic                    in_new;
+  logic                    in_pending;
+  logic    [  COUNT_W-1:0] pending_count;
+  logic                    drop_valid;
+  logic    [    QPN_W-1:0] drop_qpn;
+  logic                    drop_hit;
+  logic                    drop_now;
+  logic                    pick_drop;
+  logic    [   NUM_QP-1:0] pending_drop;
+  logic    [   NUM_QP-1:0] request_drop;
+  logic    [NUM_QP/32-1:0] drop_group_hot;
+  logic    [         31:0] drop_low_hot;
 
   assign rd_err_ready = ready_en;
 
@@ -93,11 +95,15 @@ module lyr_rtx_errors
   // because the move then runs to its release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_valid <= 1'b0;
-      drop_qpn   <= '0;
-      drop_hit   <= 1'b0;
+      drop_valid     <= 1'b0;
+      drop_qpn       <= '0;
+      drop_hit       <= 1'b0;
+      drop_group_hot <= '0;
+      drop_low_hot   <= '0;
     end else begin
-      drop_valid <= discard_valid;
+      drop_valid     <= discard_valid;
+      drop_group_hot <= (NUM_QP / 32)'(discard_valid) << discard_qpn[QPN_W-1:5];
+      if (discard_valid) drop_low_hot <= 32'(1) << discard_qpn[4:0];
       if (discard_valid) begin
         drop_qpn <= discard_qpn;
         drop_hit <= pending[discard_qpn] && !(err_pop && pick_qpn == discard_qpn)
@@ -111,9 +117,14 @@ module lyr_rtx_errors
   assign pending_drop = NUM_QP'(drop_now) << drop_qpn;
 
   // The picker's request is masked from registers only, to keep the hold
-  // start off its path. A locked head is masked too, which is harmless
-  // because the picker holds its current pick.
-  assign request_drop = NUM_QP'(drop_valid) << drop_qpn;
+  // start off its path. The mask is decoded as the command arrives, so only
+  // an AND of group and bit is left in the search. A locked head is masked
+  // too, which is harmless because the picker holds its current pick.
+  always_comb begin
+    for (int g = 0; g < NUM_QP / 32; g++) begin
+      request_drop[g*32+:32] = drop_low_hot & {32{drop_group_hot[g]}};
+    end
+  end
 
   // ===========================================================================
   // Pending bits
@@ -220,6 +231,11 @@ module lyr_rtx_errors
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_now && !(in_new && in_err.qpn == drop_qpn) |=> !pending[$past(drop_qpn)])
   else $error("lyr_rtx_errors: discarded read error of QP %0d still pending", $past(drop_qpn));
+
+  a_drop_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_drop == (NUM_QP'(drop_valid) << drop_qpn))
+  else $error("lyr_rtx_errors: decoded discard mask differs from QP %0d", drop_qpn);
 
   a_locked_kept :
   assert property (@(posedge clk) disable iff (!rst_n) head_locked && err_head_valid |=> err_head_valid
