@@ -54,19 +54,22 @@ if {$block eq "lyr_rnic_tx"} {
 #   registered  driven by a flop, the driver's pin is reached by 25 %
 #   logic       driven through logic, the driver's pin is reached by 50 %
 #   chip        a port of the whole design, with its 40 % and 5 % of glue
+#   late        QP context request words, reached by 65 %
 #   forward     first half of a ready that returns in the same cycle
 #   return      the ready that returns, reached by 70 %
 #   early       a ready that the segmenter turns into a forward valid
 #   gate        the unit's active output, into the top's clock gate
 #
 # An input counts the driver's time to its pin and 5 % of wire between the
-# units.
+# units. A later class overrides an earlier one, and a name may give a range
+# of bits (req[522:523]).
 #
 #   class        output  input
 set port_classes {
     registered   0.75    0.30
     logic        0.50    0.55
     chip         0.45    0.45
+    late         0.35    0.70
     forward      0.65    0.40
     return       0.30    0.75
     early        0.80    0.25
@@ -74,7 +77,10 @@ set port_classes {
 }
 
 # The classes of each unit's ports, from the drivers of the synthesized whole
-# design. A port that is not listed is of class logic. In a unit, rst_n comes
+# design. A port that is not listed is of class logic. The QP context store's
+# ready depends on the valid and the op field (bits 523:522) of each request
+# alone, so only these are forward, and the rest of each request word, which
+# the store only registers, is late. In a unit, rst_n comes
 # from the top's reset synchronizer, a flop, so it is timed as a registered
 # input and the unit's reset tree keeps its recovery and removal checks.
 set unit_ports {
@@ -83,7 +89,8 @@ set unit_ports {
     registered {rst_n glb_cfg ring_cfg db_ready ring_cfg_ready hold_ack_valid hold_ack_qpn
                 qpc_rsp_valid qpc_rsp cq_adv_valid cq_adv_cqn credit_free cq_stall ev_frame
                 ev_frame_bytes ev_qpc_access stat_ev}
-    forward    {qpc_req qpc_req_valid cq_sel}
+    late       {qpc_req}
+    forward    {qpc_req[522:523] qpc_req_valid cq_sel}
     return     {qpc_req_ready cq_state}
     gate       {active}
   }
@@ -108,7 +115,8 @@ set unit_ports {
   }
   lyr_qpc_store {
     registered {rst_n rsp rsp_valid ram_access}
-    forward    {req req_valid}
+    late       {req}
+    forward    {req[522:523] req[1046:1047] req[1570:1571] req[2094:2095] req_valid}
     return     {req_ready}
     gate       {active}
   }
@@ -116,7 +124,8 @@ set unit_ports {
     registered {rst_n checkin_qpn cred_req cred_req_valid head_req head_req_valid
                 read_gate_qpn read_gate_valid rel wqe_ready cred_rsp cred_rsp_valid
                 dma_cmd_ready hdr_ready head_req_ready qpc_co_rsp qpc_co_rsp_valid}
-    forward    {qpc_co qpc_co_valid qpc_ci qpc_ci_valid grant grant_valid}
+    late       {qpc_co qpc_ci}
+    forward    {qpc_co[522:523] qpc_co_valid qpc_ci[522:523] qpc_ci_valid grant grant_valid}
     return     {grant_ready qpc_co_ready qpc_ci_ready}
     early      {release_ready}
     gate       {active}
@@ -141,7 +150,8 @@ set unit_ports {
     registered {rst_n block_qpn block_read block_set credit_ret credit_ret_valid hold
                 hold_valid rd_err_ready stat_ev glb_cfg cq_stall rd_err_valid rd_err
                 qpc_rsp_valid qpc_rsp flush_ready flush_rec cmpl_ready}
-    forward    {qpc_req qpc_req_valid flush_rec_valid}
+    late       {qpc_req}
+    forward    {qpc_req[522:523] qpc_req_valid flush_rec_valid}
     return     {qpc_req_ready flush_rec_ready}
     gate       {active}
   }
@@ -167,12 +177,22 @@ set unit_ports {
   }
 }
 
-# ports of a bus name, or of a pattern, without their bit indexes
+# ports of a bus name or a pattern, or the bits of a range (name[low:high])
 proc unit_port_list {ports pattern} {
+  set low  0
+  set high -1
+  if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $pattern -> pattern low high]} {
+    set high [expr {max($low, $high)}]
+  }
   set found {}
   foreach port $ports {
-    regsub {\[[0-9]+\]$} [get_name $port] {} name
-    if {[string match $pattern $name]} {
+    set bit -1
+    set name [get_name $port]
+    regexp {^(.*)\[([0-9]+)\]$} $name -> name bit
+    if {![string match $pattern $name]} {
+      continue
+    }
+    if {$high < 0 || ($bit >= $low && $bit <= $high)} {
       lappend found $port
     }
   }
