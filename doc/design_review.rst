@@ -14,7 +14,11 @@ the recovery steps were integrated, each with its failing case worked through th
 P9 come from the review of the retransmit unit's overlapped record pipeline, which changed the
 architecture: its plan was checked in the pipeline model (Protocol models of go-back-N recovery, sections 3
 and 5), by back-to-back record stream tests written from the specification alone, and by top-level runs at
-the model's worst cases.
+the model's worst cases. The cases P10 to P13 come from a code review of the retransmit unit and the
+segmenter's front end, each with its failing case worked through the design, and P12 was also checked in
+the pipeline model. The cases P14 to P18 come from a code review of the staged memory commands of the
+retransmit unit (read stage, two-slot bound stage and early head read), each with its failing case worked
+through the design.
 
 2. Findings
 ===========
@@ -287,3 +291,101 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A NAK enters the walk stage only when the finish stage will be empty in its DECIDE cycle, so a NAK
        that passes its check is at the head of the ACK queue.
      - ``unit/rtx::test_nak_behind_finish_wait``; ``tests/test_records::test_random_record_stream``
+   * - P10
+     - QP 20 takes a sequence error NAK while eight other QPs send single-packet Sends back to back. The
+       recovery job is taken only in a cycle with no issue record picked and an empty pipeline, which never
+       comes, so the rewind waits until the tracking pool runs out, past the ACK path bound.
+     - medium
+     - After four issue records are picked while a recovery job, RNR expiry or flush record waits, issue
+       records stop until the pipeline drains and the job is taken. The ACK path bound counts the turn (997
+       cycles) with no assumption on traffic.
+     - ``unit/rtx::test_rewind_under_issue_stream``, ``unit/rtx::test_timeout_under_issue_stream``;
+       ``tests/test_contention::test_recovery_under_small_packets``; assertions ``a_job_turn``,
+       ``a_turn_drains``, ``a_ack_path_bound``
+   * - P11
+     - A payload read of QP 40 fails (WQE 0) while 24 lower QPs wait for their error moves. Software resets
+       and writes QP 40, and a packet of the new WQE 2 fails before the old move. The second report is
+       dropped, WQE 0 completes with LOCAL_ACCESS_ERROR, WQE 2 is FLUSHED and the error log holds the wrong
+       PSN.
+     - high
+     - A WRITE or MODIFY to RESET reaching the retransmit unit discards the QP's pending report, unless its
+       error move has already started, and a later report is taken as new. Making the write wait for the
+       move was rejected, because the registers write the context before the unit sees the command.
+     - ``unit/rtx::test_read_error_after_reset_and_write``, ``unit/rtx::test_read_error_after_write``,
+       ``unit/rtx::test_read_error_write_after_move_started``;
+       ``tests/test_contention::test_read_error_after_rewrite``,
+       ``tests/test_command_order::test_reset_discards_pending_report``,
+       ``tests/test_command_order::test_reset_after_started_move``
+   * - P12
+     - A MODIFY to RESET of QP q waits in the retransmit unit's configuration queue while the unit holds
+       another QP for its recovery, but busy has already cleared. Software then WRITEs q, which sends again,
+       and the new packets' issue records are applied to q's old tracking list and discarded with it by the
+       reset, so their WQEs never complete.
+     - high
+     - A WRITE or MODIFY stays busy and keeps its hold until the retransmit unit reports the configuration
+       record applied, at the table write or at the release of the move, so no command of the QP starts
+       before the reset has ended.
+     - ``unit/regs::test_command_waits_for_applied``; ``unit/rtx::test_cfg_applied``; ``make model``
+       (pipeline model, registers hold until the move ends); ``tests/test_command_order::*`` (longest busy
+       of a MODIFY to RESET behind another QP's recovery 5,056 cycles);
+       ``tests/test_contention::test_write_at_reset_end``
+   * - P13
+     - Under full request load from 16 QPs a build command can wait behind request packets for a time that
+       the specification does not state, so its response latency cannot be checked at the ports.
+     - medium
+     - Build commands and request grants take turns when both wait, asserted in the segmenter's front end,
+       and interface section 11.1 bounds the request packets sent between a build command's acceptance and
+       its first response byte.
+     - ``unit/seg::test_response_turns``; ``tests/test_contention::test_builds_under_request_load``;
+       assertions ``a_grant_turn``, ``a_response_turn``, ``a_command_order``
+   * - P14
+     - QP 5 pops the last free tracking entry at P while F returns QP 3's retired chain of two entries. With
+       the link read of the pop returning two cycles later, a chain spliced in at the free head is linked to
+       the entry that the pop is taking, so one entry is in QP 5's list and the free list at once.
+     - high
+     - F and TRUNC append retired chains at the free list's tail, so they never write the head. The pop's
+       link read returns in C, where it becomes the free head, and a pop of the last entry leaves the head to
+       the next append. No append or extend is picked while A holds one.
+     - ``unit/rtx::test_pool_fill``, ``unit/rtx::test_issue_during_walk``, ``unit/rtx::test_coalesced_random``;
+       assertions ``a_free_list_order``, ``a_link_write_port``
+   * - P15
+     - An ACK record of QP 7 is picked while F finishes the previous ACK record of QP 7. The row write is
+       commanded while the new record waits in A, so the registered read returns the row from before the
+       write, and C would compute the window from a stale oldest unacknowledged PSN.
+     - high
+     - F keeps the row it wrote for one cycle, and C takes it instead of the read data when the write was
+       commanded while the record was in A. A record waiting in B takes F's row in the same way.
+     - ``unit/rtx::test_back_to_back_same_qp``, ``unit/rtx::test_back_to_back_alternating`` (forwarding
+       seen); ``tests/test_records::test_random_record_stream``; assertion ``a_row_interlock``
+   * - P16
+     - Three ACK records of different QPs are picked back to back while W walks a long list. B has two slots,
+       and the third record reaches C with B full. A and C cannot hold a record, because its row is read
+       data, so the record would be lost.
+     - high
+     - An ACK record is picked only while at most one other record bound for B is in A, C and B together, so
+       a slot of B is free when it arrives.
+     - ``unit/rtx::test_back_to_back_alternating``, ``unit/rtx::test_rates``;
+       ``tests/test_small::test_small_message_rate``; assertion ``a_bound_free``
+   * - P17
+     - An ACK record passes from B to W and reads its head entry early in the cycle in which an append
+       writes the pool at P, or a free-list pop reads the link RAM, or an extend writes the pool at C. Two
+       accesses meet on one port and the walk registers the wrong entry.
+     - high
+     - The early head read is skipped in the cycle of an append or extend, and DECIDE reads the head instead
+       (2n + 2 cycles in W). An extend's pool write at C defers that read by one more cycle (2n + 3). No
+       issue record is picked while C holds an extend.
+     - ``unit/rtx::test_ack_with_append``, ``unit/rtx::test_issue_during_walk``,
+       ``unit/rtx::test_nak_behind_finish_wait``; assertions ``a_pool_port``, ``a_link_read_port``,
+       ``a_early_alone``
+   * - P18
+     - A MODIFY to ERROR of QP 680 is queued while the unit holds another QP for its rewind. After the
+       release it requests its own hold and waits about 130 cycles for the acknowledgement behind the issue
+       queue. ACK records of QP 680 that arrived after the command are picked meanwhile and complete WQEs 2,
+       4, 5 and 6 with SUCCESS, which the move must flush. The pick rule allowed ACK records past a queued
+       move until its hold was taken, and the longer record pipeline made the window reach the records.
+     - high
+     - A MODIFY to ERROR or RESET parks the ACK queue from the cycle in which the unit takes it until its
+       move ends, as the pipeline model already assumed. A NAK waiting for its hold parks the queue in the
+       same way.
+     - ``unit/rtx::test_ack_behind_queued_modify``; ``tests/test_recovery::test_random_recovery`` (seeds 41
+       to 43); assertion ``a_move_parks_acks``

@@ -322,7 +322,24 @@ A command holds the QP: the scheduler stops granting it and the command waits un
 have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is written, and a READ overwrites
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
-A QP sends only in RTS. INT_STATUS.CMD_DONE is set at the clock edge at which busy clears.
+A QP sends only in RTS.
+
+A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
+the command, and the QP stays held until then. The retransmit unit applies the command at the following
+points:
+
+- A MODIFY to ERROR or RESET, at the end of its error or reset move of the QP (section 10). The move starts
+  only when no recovery of another QP holds the unit, and then waits for the QP's own hold, so the command
+  stays busy through any recovery under way.
+- A WRITE or a MODIFY to INIT, RTR or RTS, when the unit's QP table takes the new values, which happens once
+  the unit's record pipeline is empty.
+
+The hold is released and busy clears two cycles after that point, and INT_STATUS.CMD_DONE is set at the clock
+edge at which busy clears. A command started after busy has cleared therefore finds the previous one applied
+in every unit. In particular, a WRITE that follows a MODIFY to RESET of the same QP always comes after the
+reset move, so the packets it lets the QP send are tracked and completed as those of a new QP. A recovery can
+wait while a completion waits for a full CQ (section 10.4), so a command can stay busy until software frees
+CQ entries, and software must keep serving its CQs while it polls busy.
 
 5.3 Interrupts
 --------------
@@ -792,7 +809,37 @@ not reported.
 The payload DMA never waits to report a failed packet, whatever recovery is under way. The retransmit unit
 keeps one pending report per QP and moves the pending QPs to error one at a time, in round-robin order of QP
 number, so the order of error moves across QPs is free. A report for a QP that already has one pending is
-dropped, and the error move takes the first report's WQE as the cause.
+dropped, and the error move takes the pending report's WQE as the cause.
+
+A QP command WRITE of the QP, and a MODIFY of it to RESET, discard its pending report, because the command
+starts the QP afresh. The QP is not moved to error for the discarded report, and a report that follows the
+command is taken as new, with its own WQE as the cause. A report is discarded when it reached the
+retransmit unit before QP_CMD was written, and kept when it reached the unit after QP_CMD_STATUS.busy
+cleared. For a report that arrives while the command is busy, either outcome is correct. The payload DMA
+reports a failed packet in packet order, once the packets granted ahead of it have passed the payload DMA,
+and a report reaches the unit in the cycle after it is offered. The exception is a report whose
+error move has already started when the command reaches the retransmit unit. That move runs to its end and
+writes the completions of an error move, the cause WQE with LOCAL_ACCESS_ERROR and the other posted WQEs
+FLUSHED. A MODIFY to RESET is applied after the move. A WRITE is applied first, and the QP then ends in error
+with that report's WQE as the cause. Software cannot tell which case a command met, so it must accept both. A QP that a MODIFY to ERROR or RESET
+has already taken out of RTS is never moved to error by a pending report, which is dropped when its turn
+comes.
+
+A pending report waits for its error move while any of the following holds:
+
+- The retransmit unit works on another recovery. It holds one QP at a time, for a NAK or implied sequence
+  error, an ACK timeout, a MODIFY to ERROR or RESET, or another QP's error move. An error move holds the
+  unit from its hold request to its release, which takes the hold acknowledgement, the QP context read and
+  write, the prefetch flush, and three cycles for each tracked message of the QP ahead of the cause WQE.
+- A MODIFY to ERROR or RESET of any QP waits for the unit, because it goes ahead of pending reports.
+- Pending reports of other QPs come first in round-robin order. The first pick after reset is the lowest
+  pending QP number.
+- A NAK recovery that holds the unit waits while a completion waits for a full CQ.
+
+A test can therefore keep the report of QP q pending across a MODIFY to RESET, a WRITE and a new failed
+packet of q by failing payload reads of many QPs numbered below q at the same time as q's first failure.
+The MODIFY to RESET of q is then taken at the next free turn of the unit, ahead of the other QPs' moves,
+and q's second report is moved after them.
 
 10. Recovery
 ============
@@ -869,7 +916,7 @@ the block follows.
   expiry of the delay only unblocks the QP, and no ACK timeout is armed while it waits.
 - After a rewind the hold is released only once the prefetch unit has applied the flush.
 - For a MODIFY to ERROR the retransmit unit takes its own hold after the registers' hold, so queued issue
-  records are applied before the error move.
+  records are applied before the error move. The registers keep their hold until the move has ended.
 
 10.1 Replay and the Read limit
 ------------------------------
@@ -979,24 +1026,37 @@ CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
-messages (n at least one) occupies the retirement walk for n + 2 cycles, or n + 3 when a Read extension's pool
-write defers its first read, and a record of another QP follows it at once, so records of different QPs that
+messages (n at least one) occupies the retirement walk for 2n + 1 cycles. It takes 2n + 2 cycles when an
+issue record used the tracking ports as the record entered the walk, and 2n + 3 when a Read extension's pool
+write also defers its first read. A record of another QP follows it at once, so records of different QPs that
 each retire one message are taken one every 3 cycles. A record of the same QP as the one before it takes that
 one's row as it is written, and starts 5 cycles after it. A record that acknowledges nothing new, or is
 dropped, takes one cycle. Issue records go first, and no ACK record starts while a configuration, a recovery,
-an RNR expiry or a flush record waits for the unit.
+an RNR expiry or a flush record waits for the unit. A MODIFY to ERROR or RESET waits from the cycle in which
+the unit takes it until its move ends, the wait for its hold included.
+
+A recovery job, an RNR expiry and a flush record each run alone, and are taken only once the record pipeline
+is empty. While one of them waits, at most four issue records are picked ahead of it. After the fourth, no
+issue record is picked until the pipeline has drained and the job has been taken. Issue records of one QP
+are picked one every 3 cycles and those of different QPs one every 2 cycles, so a job that waits only for
+issue records is taken within 12 cycles. Issue records are picked again once the job has left the
+pipeline. Meanwhile the issue queue can fill and the segmenter waits for it. This cannot block the job, because
+draining the pipeline needs nothing from the segmenter, and a recovery job is only ever waiting once its
+QP's HOLD_ACK has been applied. Recovery jobs go before RNR expiries, and RNR expiries before flush records.
 
 A NAK whose check passes stays at the head of the queue until its recovery ends, and holds the ACK path for
 its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recovery steps, its retirement walk,
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 950 cycles. The count leaves out cycles in
-which the segmenter's outputs or the completion path are stalled, a completion is offered by the retransmit
-unit, the unit waits on the QP context store or the prefetch unit, a flush record is offered, or the unit
-searches a QP's list for the WQE of a payload read error (two cycles for each entry ahead of that WQE). A
-release of a hold of the retransmit unit starts the count again, because the recovery of another QP can come
-first. The top level asserts the bound, and the longest count seen in the top-level tests is 29 cycles.
+An ACK or READ_RSP record waits at the record port for at most 997 cycles, whatever the traffic. The count
+leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
+offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
+offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
+error (three cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
+count again, because the recovery of another QP can come first. The top level asserts the bound, and the
+retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
+the top-level tests is 31 cycles, and the longest wait of a job at the pick stage is 22 cycles.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
@@ -1006,24 +1066,27 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 +--------------------------------------------------------------------------+--------+
 | Step                                                                     | Cycles |
 +==========================================================================+========+
-| issue records of the NAK's QP queued ahead of it (8, two cycles each)    | 16     |
+| issue records of the NAK's QP queued ahead of it (8, three cycles each)  | 24     |
 +--------------------------------------------------------------------------+--------+
-| NAK in P, C and B                                                        | 3      |
+| NAK in P, A, C and B                                                     | 4      |
 +--------------------------------------------------------------------------+--------+
 | DECIDE, window check registered, hold request                            | 3      |
 +--------------------------------------------------------------------------+--------+
 | hold acknowledgement to the retransmit unit                              | 882    |
 +--------------------------------------------------------------------------+--------+
-| issue records ahead of the HOLD_ACK in the issue queue (7, two cycles    | 15     |
+| issue records ahead of the HOLD_ACK in the issue queue (7, three cycles  | 22     |
 | each) and the held bit                                                   |        |
 +--------------------------------------------------------------------------+--------+
-| recovery job in P, C, B and DECIDE                                       | 4      |
+| issue records of other QPs picked ahead of the waiting recovery job (4,  | 12     |
+| three cycles each)                                                       |        |
 +--------------------------------------------------------------------------+--------+
-| walk over 16 entries that complete nothing (n + 3)                       | 19     |
+| recovery job in P, A, C, B and DECIDE                                    | 5      |
 +--------------------------------------------------------------------------+--------+
-| FINISH, HEAD, CTX, TRUNC, APPLY and RELEASE                              | 8      |
+| walk over 16 entries that complete nothing (2n + 3)                      | 35     |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 950    |
+| FINISH, HEAD, head entry read, CTX, TRUNC, APPLY and RELEASE             | 10     |
++--------------------------------------------------------------------------+--------+
+| total                                                                    | 997    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509
@@ -1059,10 +1122,15 @@ The following table states the outcome wherever two requests can meet on one QP,
 +-----------------------------------------------+---------------------------------------------------+
 | QP command and traffic on the same QP         | the command waits for its hold acknowledgement    |
 +-----------------------------------------------+---------------------------------------------------+
+| two QP commands                               | the second starts after the retransmit unit has   |
+|                                               | applied the first (section 5.2)                   |
++-----------------------------------------------+---------------------------------------------------+
 | packets of different QPs                      | leave in grant order                              |
 +-----------------------------------------------+---------------------------------------------------+
-| build commands and request grants             | alternate when both wait; build commands leave in |
-|                                               | the order received                                |
+| build commands and request grants             | a response packet and a request grant take turns  |
+|                                               | whenever both can be issued; build commands are   |
+|                                               | sent in the order accepted, all packets of one    |
+|                                               | before the next; bound in section 11.1            |
 +-----------------------------------------------+---------------------------------------------------+
 | issue record and ACK record of one QP         | every issue record already sent is applied before |
 |                                               | the next ACK record                               |
@@ -1079,6 +1147,75 @@ The following table states the outcome wherever two requests can meet on one QP,
 | software CI write and a completion to the     | the completion sees the CI before or after the    |
 | same CQ                                       | write; either is correct                          |
 +-----------------------------------------------+---------------------------------------------------+
+
+11.1 Request packets ahead of a response
+----------------------------------------
+
+Packets leave the frame output in the order in which the segmenter issues them. The segmenter issues at most
+one packet per cycle, either the next packet of the oldest build command or the next request grant, and the
+two take turns whenever both can be issued. Between the acceptance of a build command on the record input
+and the acceptance of the first beat of its first response packet on the frame output, the first beats of at
+most ``46 + R + C + 7M + W`` request packets are accepted. The terms are counted at the cycle of acceptance
+and are listed in the following table.
+
++------+-------------------------------------------------------------------------------------------------+
+| Term | Count                                                                                           |
++======+=================================================================================================+
+| R    | response packets of earlier build commands whose first beat has not been accepted               |
++------+-------------------------------------------------------------------------------------------------+
+| C    | earlier build commands with at least one such packet                                            |
++------+-------------------------------------------------------------------------------------------------+
+| M    | earlier BUILD_RD commands longer than 256 bytes whose first beat has not been accepted          |
++------+-------------------------------------------------------------------------------------------------+
+| W    | cycles after the acceptance until ``tready`` of the record input is next high, if the record    |
+|      | accepted just before the command is an ACK or READ_RSP record, and 0 otherwise                  |
++------+-------------------------------------------------------------------------------------------------+
+
+The bound is the sum of the request packets that can come ahead of the response at each step, given in the
+following table.
+
++-----------------------------------------------------------------------------------------+----------+
+| Step                                                                                    | Packets  |
++=========================================================================================+==========+
+| granted before the acceptance and not yet begun (pipeline table below)                  | 40       |
++-----------------------------------------------------------------------------------------+----------+
+| command passed from the record input to an idle response stage (five cycles), and the   | 6        |
+| grant in turn ahead of its first packet                                                 |          |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in turn ahead of every earlier response packet                                | R        |
++-----------------------------------------------------------------------------------------+----------+
+| one grant in the cycle that loads the next command from the response queue              | C        |
++-----------------------------------------------------------------------------------------+----------+
+| grants while a BUILD_RD command over 256 bytes waits for the MTU from the context of    | 7M       |
+| its first packet, limited by the eight context slots, one of which that packet holds    |          |
++-----------------------------------------------------------------------------------------+----------+
+| grants while the command waits at the record input behind an ACK or READ_RSP record,    | W        |
+| which happens only while the retransmit unit's ACK queue is full                        |          |
++-----------------------------------------------------------------------------------------+----------+
+
+A packet that has been granted is held at one of the places in the following table until its first beat is
+accepted. Each place counts request and response packets together, and a packet's payload reads in the
+payload DMA belong to a packet counted by its header.
+
++---------------------------------------------------------------+---------+--------------------------------+
+| Place                                                         | Packets | Limit                          |
++===============================================================+=========+================================+
+| segmenter, grant to Decide                                    | 8       | context slots                  |
++---------------------------------------------------------------+---------+--------------------------------+
+| segmenter, Decide to the header output                        | 8       | two Decide stages, side queue  |
+|                                                               |         | (4), header FIFO (2)           |
++---------------------------------------------------------------+---------+--------------------------------+
+| header builder                                                | 4       | input buffer (2), two stages   |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, header beats not yet merged                           | 2       | header input buffer (2 beats)  |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, from the merge until the frame FIFO starts the frame  | 16      | frame count of the FIFO        |
++---------------------------------------------------------------+---------+--------------------------------+
+| closer, started and first beat not accepted                   | 2       | output buffer (4 beats),       |
+|                                                               |         | frames of at least two beats   |
++---------------------------------------------------------------+---------+--------------------------------+
+| total                                                         | 40      |                                |
++---------------------------------------------------------------+---------+--------------------------------+
 
 12. Targets
 ===========

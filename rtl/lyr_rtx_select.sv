@@ -15,7 +15,8 @@ module lyr_rtx_select
     parameter int  ISS_DEPTH   = 8,
     parameter int  ACK_DEPTH   = 8,
     parameter int  CFG_DEPTH   = 2,
-    parameter int  FIRE_DEPTH  = 2
+    parameter int  FIRE_DEPTH  = 2,
+    parameter int  TURN_PICKS  = 4
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -25,6 +26,7 @@ module lyr_rtx_select
     input  logic     rtx_cfg_valid,
     input  rtx_cfg_t rtx_cfg,
     output logic     rtx_cfg_ready,
+    output logic     rtx_cfg_applied,
 
     input  logic       iss_valid,
     input  issue_rec_t iss,
@@ -122,6 +124,8 @@ module lyr_rtx_select
   logic                            fire_head_valid;
   logic [ $clog2(CFG_DEPTH+1)-1:0] cfg_count_unused;
   logic [$clog2(FIRE_DEPTH+1)-1:0] fire_count_unused;
+  logic                            err_discard;
+  logic                            err_locked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_en <= 1'b0;
@@ -140,18 +144,22 @@ module lyr_rtx_select
   end
 
   // issue queue, searched by QP for the ACK record about to be picked
-  issue_rec_t                 iss_mem    [ISS_DEPTH];
+  issue_rec_t                 iss_mem     [ISS_DEPTH];
   logic       [ISS_PTR_W-1:0] iss_wr_ptr;
   logic       [ISS_PTR_W-1:0] iss_rd_ptr;
   logic       [ISS_CNT_W-1:0] iss_count;
   logic                       iss_push;
   logic                       iss_pop;
   logic       [ISS_DEPTH-1:0] iss_names;
+  logic       [ISS_PTR_W-1:0] iss_rd_next;
+  issue_rec_t                 iss_stay;
+  issue_rec_t                 iss_next;
+  issue_rec_t                 iss_head_q;
 
   assign iss_ready      = iss_count != ISS_CNT_W'(ISS_DEPTH) && ready_en;
   assign iss_push       = iss_valid && iss_ready;
   assign iss_head_valid = iss_count != '0;
-  assign iss_head       = iss_mem[iss_rd_ptr];
+  assign iss_head       = iss_head_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,6 +175,17 @@ module lyr_rtx_select
 
   always_ff @(posedge clk) begin
     if (iss_push) iss_mem[iss_wr_ptr] <= iss;
+  end
+
+  // The head is kept in a register of its own, so the pick's stage compares
+  // start from a flop rather than the queue's read mux. Both candidates are
+  // read ahead, and the pop only chooses between them.
+  assign iss_rd_next = iss_rd_ptr + 1'b1;
+  assign iss_stay    = (iss_push && iss_wr_ptr == iss_rd_ptr) ? iss : iss_mem[iss_rd_ptr];
+  assign iss_next    = (iss_push && iss_wr_ptr == iss_rd_next) ? iss : iss_mem[iss_rd_next];
+
+  always_ff @(posedge clk) begin
+    iss_head_q <= iss_pop ? iss_next : iss_stay;
   end
 
   for (genvar i = 0; i < ISS_DEPTH; i++) begin : g_iss_names
@@ -238,6 +257,10 @@ module lyr_rtx_select
       .count    (cfg_count_unused)
   );
 
+  // A record leaves the queue only once the QP table has taken it or its move
+  // has ended, so the pop tells the registers that the command has taken effect.
+  assign rtx_cfg_applied = cfg_pop;
+
   lyr_rtx_errors #(
       .CFG     (CFG),
       .rd_err_t(rd_err_t)
@@ -248,6 +271,9 @@ module lyr_rtx_select
       .rd_err_valid  (rd_err_valid),
       .rd_err        (rd_err),
       .rd_err_ready  (rd_err_ready),
+      .discard_valid (err_discard),
+      .discard_qpn   (rtx_cfg.qpn),
+      .head_locked   (err_locked),
       .err_head_valid(err_head_valid),
       .err_head      (err_head),
       .err_pop       (err_pop),
@@ -311,6 +337,12 @@ module lyr_rtx_select
 
   assign hold_start = hold_state == HOLD_NONE && (want_cfg || want_err || want_fire || want_nak);
 
+  // A context WRITE or a MODIFY to RESET drops the QP's pending read error as
+  // it is queued, unless that error's move has taken the hold.
+  assign err_discard = rtx_cfg_valid && rtx_cfg_ready
+      && (!rtx_cfg.modify || rtx_cfg.state == QPS_RESET);
+  assign err_locked = hold_state != HOLD_NONE && rec_err || hold_start && !want_cfg && want_err;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_cfg  <= 1'b0;
@@ -338,6 +370,11 @@ module lyr_rtx_select
   // source stays at the head of its queue until its QP is held. Nothing from
   // the ACK queue is picked while a completion waits on a full CQ.
 
+  // A job that runs alone lets at most TURN_PICKS issue records pass it, then
+  // takes its turn: issue records stop until the pipeline drains and the job
+  // is taken. The drain needs nothing from the segmenter, so the issue queue
+  // may back up meanwhile.
+
   logic take_iss;
   logic take_entry;
   logic iss_read;
@@ -354,6 +391,12 @@ module lyr_rtx_select
   logic lone;
   logic ack_order_ok;
   logic iss_row;
+  logic job_wait;
+  logic turn;
+
+  localparam int TURN_W = $clog2(TURN_PICKS + 1);
+
+  logic [TURN_W-1:0] turn_picks;
 
   assign iss_read = iss_head.kind == ISS_READ
       || iss_head.kind == ISS_REPLAY && iss_head.wqe_op == 2'(WQE_READ);
@@ -365,11 +408,22 @@ module lyr_rtx_select
   assign fire_wait = fire_head_valid && !fire_ack;
   assign flush_wait = flush_rec_valid && cmpl_room;
 
+  // turn of a waiting job
+  assign job_wait = rec_wait || fire_wait || flush_wait;
+  assign turn = job_wait && turn_picks == TURN_W'(TURN_PICKS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_picks <= '0;
+    else if (take_rec || take_fire || take_flush) turn_picks <= '0;
+    else if (job_wait && take_iss) turn_picks <= turn_picks + 1'b1;
+  end
+
   assign take_cfg = pick && room && cfg_wait && pipe_empty;
-  assign take_other = pick && room && !cfg_wait && iss_head_valid && iss_head.kind == ISS_HOLD_ACK;
+  assign take_other = pick && room && !cfg_wait && !turn && iss_head_valid
+      && iss_head.kind == ISS_HOLD_ACK;
   // an issue record that takes a row and a tracking entry
-  assign iss_row = !cfg_wait && iss_head_valid && iss_head.kind != ISS_HOLD_ACK && !iss_blocked
-      && iss_free;
+  assign iss_row = !cfg_wait && !turn && iss_head_valid && iss_head.kind != ISS_HOLD_ACK
+      && !iss_blocked && iss_free;
   assign take_entry = pick && room && iss_row;
   assign take_append = take_entry && iss_head.kind == ISS_MESSAGE;
   assign take_extend = take_entry && iss_read;
@@ -384,7 +438,10 @@ module lyr_rtx_select
   assign next_is_nak = !ack_next.is_rd_rsp && ack_next.syndrome[7:5] != 3'd0;
   assign next_known = ack_next.syndrome[7:5] == 3'b001
       || ack_next.syndrome[7:5] == 3'b011 && ack_next.syndrome[4:0] <= 5'd4;
-  assign ack_parked = ack_implied || nak_passed;
+  // A MODIFY to ERROR or RESET parks the ACK queue from the cycle it reaches
+  // the head of its queue, through the wait for its hold. ACK records that
+  // arrive behind it would otherwise complete WQEs that the move must flush.
+  assign ack_parked = ack_implied || nak_passed || want_cfg;
   assign ack_order_ok = iss_names == '0 || iss_head_valid && iss_head.kind != ISS_HOLD_ACK
       && iss_blocked;
 
@@ -502,6 +559,49 @@ module lyr_rtx_select
       take_cfg ? cfg_head.qpn : take_entry ? iss_head.qpn : take_rec ? hold_qpn
       : take_fire ? fire_head.qpn : take_flush ? flush_rec_qpn : ack_next.qpn))
   else $error("lyr_rtx_select: row read for QP %0d names another QP", pick_qpn);
+
+  // Issue records picked while a job that runs alone waits for its turn,
+  // counted since the last such job was taken.
+  int unsigned passed_picks;
+  int unsigned job_wait_cycles;
+  int unsigned job_wait_longest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_picks     <= 0;
+      job_wait_cycles  <= 0;
+      job_wait_longest <= 0;
+    end else begin
+      if (take_rec || take_fire || take_flush) passed_picks <= 0;
+      else if ((rec_wait || fire_wait || flush_wait) && (take_other || take_entry))
+        passed_picks <= passed_picks + 1;
+
+      // a held job stays waiting until its release, with the pick stage shut
+      if (!(rec_wait || fire_wait || flush_wait) || take_rec || take_fire || take_flush)
+        job_wait_cycles <= 0;
+      else if (pick || job_wait_cycles != 0) job_wait_cycles <= job_wait_cycles + 1;
+      if (job_wait_cycles > job_wait_longest) job_wait_longest <= job_wait_cycles;
+    end
+  end
+
+  a_job_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_picks <= TURN_PICKS)
+  else $error("lyr_rtx_select: %0d issue records picked ahead of a waiting job", passed_picks);
+
+  a_turn_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn |-> !take_other && !take_entry && !take_ack && !take_junk)
+  else $error("lyr_rtx_select: record picked during a job's turn");
+
+  a_move_parks_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) want_cfg |-> !take_ack && !take_junk)
+  else $error("lyr_rtx_select: ACK record picked past a queued move of QP %0d", cfg_head.qpn);
+
+  a_iss_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_head_valid |-> iss_head_q == iss_mem[
+      iss_rd_ptr
+  ])
+  else $error("lyr_rtx_select: issue queue head register differs from the queue");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) hold_busy |-> $onehot(
