@@ -51,8 +51,9 @@ proc place_in_slot {inst slot_left slot_width y} {
   $inst setPlacementStatus LOCKED
 }
 
-# macros by memory, in row and column order
-set memories {u_pool u_notify.u_timer.u_deadline_ram u_qp_table u_links u_select.u_errors.u_index_ram}
+# macros by memory, in row and column order, found by the memory's own
+# instance name wherever the unit holds it
+set memories {u_pool u_deadline_ram u_qp_table u_links u_index_ram}
 set found [dict create]
 foreach memory $memories {
   dict set found $memory {}
@@ -64,7 +65,7 @@ foreach inst [$block getInsts] {
   set name [$inst getName]
   set owner ""
   foreach memory $memories {
-    if {[string first "$memory.g_macros" $name] == 0} {
+    if {[regexp "(^|\\.)$memory\\.g_macros" $name]} {
       set owner $memory
     }
   }
