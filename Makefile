@@ -92,13 +92,15 @@ synth:
 .PHONY: pnr
 
 # outside CI
-# The layout checks and the netlist checks both run, so that one failure does
+# Every unit is laid out at full size, or only the one named in PNR_UNIT. The
+# units, their checks and the netlist checks all run, so that one failure does
 # not hide the others.
 pnr:
-	$(call pnr_synth)
-	$(call pnr_layout)
 	@status=0; \
-	$(MAKE) --no-print-directory pnr-signoff || status=1; \
+	for unit in $(PNR_LIST); do \
+	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-summary PNR_UNIT=$(PNR_UNIT); \
 	$(MAKE) --no-print-directory gates || status=1; \
 	exit $$status
 
@@ -129,7 +131,7 @@ FORMAL_SIM    := rtl/lyr_pkg.sv rtl/lyr_fifo.sv rtl/lyr_skid.sv rtl/lyr_ram_1p.s
                  dv/formal/lyr_fifo_order.sv dv/formal/lyr_qpc_own.sv \
                  dv/formal/lyr_cmpl_order.sv dv/formal/lyr_dma_tags.sv \
                  dv/formal/lyr_axi_route.sv dv/formal/lyr_closer_start.sv \
-                 dv/formal/lyr_dma_regions.sv \
+                 dv/formal/lyr_dma_regions.sv dv/formal/lyr_dma_drop.sv \
                  dv/formal/tb_formal.sv
 
 # Every proof task must end in PASS, and the same properties then run as

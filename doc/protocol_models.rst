@@ -138,18 +138,18 @@ applies releases and flushes.
 
 The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
 flush record), the hold of the QP under recovery, and the record pipeline of the architecture
-(Microarchitecture, section 4.2) with its five stages P, C, B, W and F and exactly the pick rules and hazard
-rules stated there. The QP table row holds the oldest unacknowledged PSN, one past the newest tracked PSN, the
-list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool entries are linked
-per QP, and free entries are linked from a free head. The table and the link RAM have one read and one write
-port, and the pool has one port. A row is read in P and reaches C in the next cycle. F forwards the row it
-writes to a record of the same QP in B, and to one read in F's own cycle, which takes the written row in C. F
-waits while C holds a record of its QP, and a record in B waits while one of its QP is in W or F. Every row
-write must find the row exactly as its record read it or had it forwarded. The walk reads an entry and its link
-in one cycle, registers the entry in the next and decides on it in the one after, reading ahead one entry per
-cycle. It stops on an entry that is not retired, on one that ends exactly at the acknowledged PSN, or at the
-end of the list, and n counts the entries it decided on. ACK records carry a tag, and a record completes only
-from the head of the ACK queue.
+(Microarchitecture, section 4.2) in its earlier form, with five stages P, C, B, W and F (section 3.4) and the
+pick and hazard rules of that form. The QP table row holds the oldest unacknowledged PSN, one past the newest
+tracked PSN, the list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool
+entries are linked per QP, and free entries are linked from a free head. The table and the link RAM have one
+read and one write port, and the pool has one port. A row is read in P and reaches C in the next cycle. F
+forwards the row it writes to a record of the same QP in B, and to one read in F's own cycle, which takes the
+written row in C. F waits while C holds a record of its QP, and a record in B waits while one of its QP is in
+W or F. Every row write must find the row exactly as its record read it or had it forwarded. The walk reads an
+entry and its link in one cycle, registers the entry in the next and decides on it in the one after, reading
+ahead one entry per cycle. It stops on an entry that is not retired, on one that ends exactly at the
+acknowledged PSN, or at the end of the list, and n counts the entries it decided on. ACK records carry a tag,
+and a record completes only from the head of the ACK queue.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -300,6 +300,14 @@ is safe only because a recovery job runs alone. The pool has just the entries th
 rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
 that it is not.
 
+The model follows the record pipeline as it was before the memory commands of the retransmit unit were
+registered. It has no read stage A, one slot in B, a walk that reads one entry per cycle with no early head
+read, and a free list that takes retired chains at its head. The read stage, the two-slot bound stage, the
+early head read and the append at the free list's tail are covered by the unit tests and assertions that
+Design review results, section 2, lists for them, and not by the model. The pick rule that stops ACK records
+while a configuration record waits holds in the model for every configuration record, a MODIFY to ERROR
+included.
+
 3.5 Hold acknowledgement bound in the RTL
 -----------------------------------------
 
@@ -396,7 +404,7 @@ both models was reached.
 +===============================+==============+=============+=========+==================================+
 | message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 805,794      | 2,171,444   | 83 s    | no error                         |
+| pipeline model (``make        | 719,456      | 1,936,706   | 64 s    | no error                         |
 | model``)                      |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | pipeline model with 3 credits | 2,764,601    | 7,424,359   | 259 s   | no error, retransmit hold bound  |
@@ -408,7 +416,8 @@ both models was reached.
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 
 The run with three credits comes close to the five-minute limit on a shared machine, which is why
-``make model`` runs the smaller size.
+``make model`` runs the smaller size. It was not repeated after the register hold was extended to the end of
+the move.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
@@ -582,6 +591,12 @@ For a MODIFY to ERROR the registers hold the QP, write the state, block the QP a
 The retransmit unit then takes its own hold before the error move, so every issue record of the QP is applied
 before the flush starts. Without it an issue record still queued would land on a QP in error and leak a
 tracking entry.
+
+The registers keep their hold, and software cannot start another command, until the retransmit unit reports
+that the move has ended. Otherwise a WRITE that follows a MODIFY to RESET could bring the QP up while the
+reset move still waits for the unit, and the new packets' issue records would be discarded by that move. The
+model has no WRITE or RESET, but it checks that the longer register hold cannot deadlock: both owners then
+hold the QP at once, and the command can wait for another QP's recovery, which the model reaches.
 
 5.10 Deferred walk read
 -----------------------

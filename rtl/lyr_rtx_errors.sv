@@ -16,6 +16,11 @@ module lyr_rtx_errors
     input  rd_err_t rd_err,
     output logic    rd_err_ready,
 
+    // context write or reset of a QP, and the head's error move started
+    input logic             discard_valid,
+    input logic [QPN_W-1:0] discard_qpn,
+    input logic             head_locked,
+
     output logic    err_head_valid,
     output rd_err_t err_head,
     input  logic    err_pop,
@@ -33,16 +38,25 @@ module lyr_rtx_errors
   // because the hold of a QP reported earlier can wait on reorder regions
   // that only the streamer frees.
 
-  logic                  in_valid;
-  rd_err_t               in_err;
-  logic    [ NUM_QP-1:0] pending;
-  logic    [ NUM_QP-1:0] pending_set;
-  logic    [ NUM_QP-1:0] pending_clear;
-  logic                  pick_valid;
-  logic    [  QPN_W-1:0] pick_qpn;
-  logic                  in_new;
-  logic                  in_pending;
-  logic    [COUNT_W-1:0] pending_count;
+  logic                    in_valid;
+  rd_err_t                 in_err;
+  logic    [   NUM_QP-1:0] pending;
+  logic    [   NUM_QP-1:0] pending_set;
+  logic    [   NUM_QP-1:0] pending_clear;
+  logic                    pick_valid;
+  logic    [    QPN_W-1:0] pick_qpn;
+  logic                    in_new;
+  logic                    in_pending;
+  logic    [  COUNT_W-1:0] pending_count;
+  logic                    drop_valid;
+  logic    [    QPN_W-1:0] drop_qpn;
+  logic                    drop_hit;
+  logic                    drop_now;
+  logic                    pick_drop;
+  logic    [   NUM_QP-1:0] pending_drop;
+  logic    [   NUM_QP-1:0] request_drop;
+  logic    [NUM_QP/32-1:0] drop_group_hot;
+  logic    [         31:0] drop_low_hot;
 
   assign rd_err_ready = ready_en;
 
@@ -59,15 +73,58 @@ module lyr_rtx_errors
       if (rd_err_valid && rd_err_ready) begin
         in_err     <= rd_err;
         in_pending <= pending[rd_err.qpn] && !(err_pop && pick_qpn == rd_err.qpn)
-            || in_new && in_err.qpn == rd_err.qpn;
+            && !(drop_now && drop_qpn == rd_err.qpn) || in_new && in_err.qpn == rd_err.qpn;
       end
     end
   end
 
-  // A QP is halted in the payload DMA after its first failed packet, so a
-  // second report of a pending QP comes only after a context write. The
-  // first report is kept, as the error move acts on it.
-  assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn);
+  // A QP is halted in the payload DMA after its first failed packet, and a
+  // context write drops its pending report, so a second report of a pending
+  // QP belongs to the same run of the QP. The first report is kept, as the
+  // error move acts on it.
+  assign in_new = in_valid && (!in_pending || err_pop && pick_qpn == in_err.qpn
+      || drop_now && drop_qpn == in_err.qpn);
+
+  // ===========================================================================
+  // Discard
+  // ===========================================================================
+
+  // A context write or a reset starts the QP afresh, so its pending report is
+  // dropped a cycle after the command reaches the unit. Reports taken from
+  // that cycle on are kept. The head is kept once its error move has started,
+  // because the move then runs to its release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid     <= 1'b0;
+      drop_qpn       <= '0;
+      drop_hit       <= 1'b0;
+      drop_group_hot <= '0;
+      drop_low_hot   <= '0;
+    end else begin
+      drop_valid     <= discard_valid;
+      drop_group_hot <= (NUM_QP / 32)'(discard_valid) << discard_qpn[QPN_W-1:5];
+      if (discard_valid) drop_low_hot <= 32'(1) << discard_qpn[4:0];
+      if (discard_valid) begin
+        drop_qpn <= discard_qpn;
+        drop_hit <= pending[discard_qpn] && !(err_pop && pick_qpn == discard_qpn)
+            && !(drop_now && drop_qpn == discard_qpn) || in_new && in_err.qpn == discard_qpn;
+      end
+    end
+  end
+
+  assign drop_now = drop_valid && !(head_locked && pick_valid && pick_qpn == drop_qpn);
+  assign pick_drop = drop_now && pick_valid && pick_qpn == drop_qpn;
+  assign pending_drop = NUM_QP'(drop_now) << drop_qpn;
+
+  // The picker's request is masked from registers only, to keep the hold
+  // start off its path. The mask is decoded as the command arrives, so only
+  // an AND of group and bit is left in the search. A locked head is masked
+  // too, which is harmless because the picker holds its current pick.
+  always_comb begin
+    for (int g = 0; g < NUM_QP / 32; g++) begin
+      request_drop[g*32+:32] = drop_low_hot & {32{drop_group_hot[g]}};
+    end
+  end
 
   // ===========================================================================
   // Pending bits
@@ -81,8 +138,9 @@ module lyr_rtx_errors
       pending       <= '0;
       pending_count <= '0;
     end else begin
-      pending       <= (pending & ~pending_clear) | pending_set;
-      pending_count <= pending_count + COUNT_W'(in_new) - COUNT_W'(err_pop);
+      pending       <= (pending & ~pending_clear & ~pending_drop) | pending_set;
+      pending_count <= pending_count + COUNT_W'(in_new) - COUNT_W'(err_pop)
+          - COUNT_W'(drop_now && drop_hit);
     end
   end
 
@@ -95,6 +153,7 @@ module lyr_rtx_errors
   logic [NUM_QP/32-1:0] pick_group_unused;
   logic [         31:0] pick_low_unused;
   logic                 index_re;
+  logic                 index_sent;
   logic                 index_read;
   logic [   WIDX_W-1:0] index_rdata;
   logic                 head_loaded;
@@ -106,17 +165,19 @@ module lyr_rtx_errors
   ) u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
-      .request       (pending),
+      .request       (pending & ~request_drop),
       .pick_valid    (pick_valid),
       .pick_idx      (pick_qpn),
       .pick_group_hot(pick_group_unused),
       .pick_low_hot  (pick_low_unused),
-      .pick_taken    (err_pop)
+      .pick_taken    (err_pop || pick_drop)
   );
 
+  // Staged, so that the pick drives row registers and not the macro pins.
   lyr_ram_1r1w #(
-      .DEPTH(NUM_QP),
-      .WIDTH(WIDX_W)
+      .DEPTH (NUM_QP),
+      .WIDTH (WIDX_W),
+      .STAGED(1'b1)
   ) u_index_ram (
       .clk  (clk),
       .re   (index_re),
@@ -127,17 +188,19 @@ module lyr_rtx_errors
       .wdata(in_err.wqe_idx)
   );
 
-  // one read per picked QP
-  assign index_re = pick_valid && !head_loaded && !index_read;
+  // One read per picked QP. A read in flight for a released pick is ignored.
+  assign index_re = pick_valid && !head_loaded && !index_sent && !index_read && !pick_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      index_sent  <= 1'b0;
       index_read  <= 1'b0;
       head_loaded <= 1'b0;
       head_idx    <= '0;
     end else begin
-      index_read <= index_re;
-      if (err_pop) head_loaded <= 1'b0;
+      index_sent <= index_re;
+      index_read <= index_sent && !pick_drop;
+      if (err_pop || pick_drop) head_loaded <= 1'b0;
       else if (index_read) head_loaded <= 1'b1;
       if (index_read) head_idx <= index_rdata;
     end
@@ -163,6 +226,21 @@ module lyr_rtx_errors
   a_in_pending :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_pending == pending[in_err.qpn])
   else $error("lyr_rtx_errors: early pending lookup of QP %0d is stale", in_err.qpn);
+
+  a_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_now && !(in_new && in_err.qpn == drop_qpn) |=> !pending[$past(drop_qpn)])
+  else $error("lyr_rtx_errors: discarded read error of QP %0d still pending", $past(drop_qpn));
+
+  a_drop_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_drop == (NUM_QP'(drop_valid) << drop_qpn))
+  else $error("lyr_rtx_errors: decoded discard mask differs from QP %0d", drop_qpn);
+
+  a_locked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) head_locked && err_head_valid |=> err_head_valid
+      || $past(err_pop))
+  else $error("lyr_rtx_errors: head of a started error move dropped");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_count == COUNT_W'($countones(

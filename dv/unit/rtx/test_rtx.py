@@ -24,6 +24,12 @@ SOURCES = [
     "rtl/lyr_rtx_errors.sv",
     "rtl/lyr_rtx_select.sv",
     "rtl/lyr_rtx_recover.sv",
+    "rtl/lyr_rtx_pick.sv",
+    "rtl/lyr_rtx_lookup.sv",
+    "rtl/lyr_rtx_bound.sv",
+    "rtl/lyr_rtx_decide.sv",
+    "rtl/lyr_rtx_finish.sv",
+    "rtl/lyr_rtx_mem.sv",
     "dv/unit/rtx/lyr_rtx_timer_tb.sv",
     "rtl/lyr_rtx.sv",
 ]
@@ -95,6 +101,20 @@ CST_FLUSHED = 7
 PICKS = ("take_cfg", "take_append", "take_extend", "take_live", "take_other", "take_rec",
          "take_ack", "take_junk", "take_fire", "take_flush", "rec_cfg", "rec_err", "rec_fire",
          "rec_nak", "ack_implied", "enter_ack")
+
+# block of the design that holds each probed signal
+PROBE_BLOCKS = {name: "u_pick" for name in PICKS}
+PROBE_BLOCKS.update(enter_ack="u_decide", fresh="u_mem", free_len="u_mem",
+                    b_forward="u_decide.u_bound", c_forward="u_decide.u_bound")
+
+
+def probe(dut, name):
+    """Signal of the design under test, wherever the split placed it."""
+    block = dut
+    for part in PROBE_BLOCKS.get(name, "").split("."):
+        if part:
+            block = getattr(block, part)
+    return getattr(block, name)
 
 # send state at the top of the QP context word
 SEND_PSN = (488, 24)
@@ -587,7 +607,7 @@ class FireChannel(Channel):
     """Timer fires, driven through the testbench timer's control signals."""
 
     def __init__(self, dut):
-        timer = dut.u_notify.u_timer
+        timer = dut.u_finish.u_notify.u_timer
         super().__init__(timer, "tb_fire_valid", None, "fire_ready", TMR_FIRE)
         self.timer = timer
 
@@ -643,6 +663,7 @@ class Bench:
         self.timer_cmds = []        # (qpn, op, code)
         self.timers = {}            # qpn -> (op, code) of the armed deadline
         self.ack_entries = []       # (cycle, qpn) of every ACK record entering the walk stage
+        self.discards = []          # read errors a context write or reset drops in the next cycle
 
     async def start(self):
         dut = self.dut
@@ -657,10 +678,10 @@ class Bench:
         dut.qpc_rsp.value = 0
         dut.flush_ready.value = 0
         dut.flush_rec.value = 0
-        dut.u_notify.u_timer.tb_cmd_ready.value = 1
-        dut.u_notify.u_timer.tb_fire_qpn.value = 0
-        dut.u_notify.u_timer.tb_fire_kind.value = 0
-        dut.u_notify.u_timer.tb_active.value = 0
+        dut.u_finish.u_notify.u_timer.tb_cmd_ready.value = 1
+        dut.u_finish.u_notify.u_timer.tb_fire_qpn.value = 0
+        dut.u_finish.u_notify.u_timer.tb_fire_kind.value = 0
+        dut.u_finish.u_notify.u_timer.tb_active.value = 0
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset(4)
 
@@ -676,7 +697,8 @@ class Bench:
             for name in ("rtx_cfg_ready", "iss_ready", "ack_ready", "rd_err_ready",
                          "flush_rec_ready", "cmpl_valid", "credit_ret_valid", "block_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
-            assert int(dut.u_notify.u_timer.fire_ready.value) == 0, "fire_ready high during reset"
+            timer = dut.u_finish.u_notify.u_timer
+            assert int(timer.fire_ready.value) == 0, "fire_ready high during reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.pending = None
@@ -684,6 +706,7 @@ class Bench:
             channel.current = None
         for queue in self.accepted.values():
             queue.clear()
+        self.discards = []
         self.qpc_reads.clear()
         self.hold_pending = []
         self.held.clear()
@@ -730,7 +753,9 @@ class Bench:
             "fire": self.fires.sample(),
             "flush_rec": self.flush_recs.sample(),
         }
-        picks = {name: int(getattr(dut, name).value) for name in PICKS}
+        picks = {name: int(probe(dut, name).value) for name in PICKS}
+        picks["err_locked"] = int(dut.u_pick.u_select.err_locked.value)
+        picks["err_pick"] = int(dut.u_pick.u_select.u_errors.pick_qpn.value)
         cmpl = None
         if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
             cmpl = unpack(CMPL, int(dut.cmpl.value))
@@ -745,7 +770,7 @@ class Bench:
         if int(dut.block_valid.value):
             recovery["block"] = (int(dut.block_qpn.value), int(dut.block_set.value),
                                  int(dut.block_read.value))
-        timer = dut.u_notify.u_timer
+        timer = dut.u_finish.u_notify.u_timer
         if int(timer.cmd_valid.value) and int(timer.cmd_ready.value):
             recovery["timer"] = unpack(TMR_CMD, int(timer.cmd.value))
         stat = unpack(STAT_EV, int(dut.stat_ev.value))
@@ -853,8 +878,18 @@ class Bench:
         if picks["take_rec"]:
             self.recovery_taken(picks)
 
+        # A context write or reset drops the QP's pending read error in the next
+        # cycle, unless that error's move has started.
+        for record in self.discards:
+            if not (picks["err_locked"] and picks["err_pick"] == record["qpn"]):
+                self.accepted["rd_err"].remove(record)
+        self.discards = []
+        if taken["cfg"] and (not taken["cfg"]["modify"] or taken["cfg"]["state"] == QPS_RESET):
+            self.discards = [r for r in self.accepted["rd_err"] if r["qpn"] == taken["cfg"]["qpn"]]
+
         # a second read error of a QP with one pending is dropped
-        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] for r in self.accepted["rd_err"]):
+        if taken["rd_err"] and any(r["qpn"] == taken["rd_err"]["qpn"] and r not in self.discards
+                                   for r in self.accepted["rd_err"]):
             self.rd_err.current = None
             taken["rd_err"] = None
         for name in ("cfg", "iss", "ack", "rd_err", "fire"):
@@ -903,8 +938,9 @@ class Bench:
                      "psn": record["psn"], "syndrome": record["syndrome"]}
         elif picks["rec_err"]:
             # the order of error moves across QPs is free, so follow the design's choice
-            held = int(self.dut.u_select.hold_qpn.value)
-            record = next(r for r in self.accepted["rd_err"] if r["qpn"] == held)
+            held = int(self.dut.u_pick.u_select.hold_qpn.value)
+            record = next((r for r in self.accepted["rd_err"] if r["qpn"] == held), None)
+            assert record, f"cycle {self.cycle}: error move of QP {held} with no read error pending"
             self.accepted["rd_err"].remove(record)
             event = {"kind": "rd_err", "qpn": record["qpn"], "wqe_idx": record["wqe_idx"]}
         elif picks["rec_fire"]:
@@ -1001,7 +1037,7 @@ class Bench:
             self.drive()
             await ReadOnly()
             self.pending = self.sample()
-            self.walk_waits += int(self.dut.u_walk.pend_valid.value)
+            self.walk_waits += int(self.dut.u_decide.u_walk.pend_valid.value)
             if stop and stop():
                 return True
         return False
@@ -1047,10 +1083,10 @@ class Bench:
     def counters(self):
         dut = self.dut
         return {
-            "drop": int(dut.u_notify.cnt_drop.value),
-            "nak": int(dut.u_notify.cnt_nak.value),
-            "implied": int(dut.u_notify.cnt_implied.value),
-            "rd_err": int(dut.u_notify.cnt_rd_err.value),
+            "drop": int(dut.u_finish.u_notify.cnt_drop.value),
+            "nak": int(dut.u_finish.u_notify.cnt_nak.value),
+            "implied": int(dut.u_finish.u_notify.cnt_implied.value),
+            "rd_err": int(dut.u_finish.u_notify.cnt_rd_err.value),
         }
 
     def fire(self, qpn, kind=TMR_ACK):
@@ -1523,7 +1559,7 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_rates(dut):
-    """Issue records at one per two cycles, and one retirement per cycle in a walk."""
+    """Issue records at one per two cycles, and one retirement every two cycles in a walk."""
     bench = Bench(dut, 27)
     await bench.start()
     requesters = [Requester(bench, qpn, 0, 0) for qpn in range(16)]
@@ -1551,7 +1587,7 @@ async def test_rates(dut):
     per_ack = (span - 16 * 16) / 16
     dut._log.info("256 retirements by 16 ACKs in %d cycles, %.1f cycles of overhead per ACK",
                   span, per_ack)
-    assert span <= 16 * (16 + 8), f"retirement took {span} cycles"
+    assert span <= 16 * (2 * 16 + 8), f"retirement took {span} cycles"
     check_all_completed(bench, requesters)
 
 
@@ -1642,7 +1678,7 @@ async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
     done = await bench.run(limit, stop=lambda: len(bench.rewinds) > rewinds)
     dut = bench.dut
     assert done, (f"NAK of QP {qpn} at {psn} not applied: state {int(dut.state.value)}, "
-                  f"hold {int(dut.u_select.hold_state.value)}, holds {bench.holds}, "
+                  f"hold {int(dut.u_pick.u_select.hold_state.value)}, holds {bench.holds}, "
                   f"expected {bench.expected}")
     return bench.rewinds[-1][1]
 
@@ -1748,7 +1784,7 @@ async def test_nak_rewind(dut):
     await bench.drain(2000)
     assert bench.got.get(12, 0) == 4 and bench.got.get(13, 0) == 1
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the truncation"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "entries lost by the truncation"
     assert bench.stats["nak_seq"] == 3 and bench.stats["drop_window"] + bench.stats["drop_state"] == 2
     assert [o.kind for o in bench.outcomes].count("rewind") == 3 and bench.outcomes[2].implied
     retx = sum(r[1][3] for r in bench.rewinds if r[1])
@@ -1925,10 +1961,137 @@ async def test_modify_reset(dut):
     assert bench.outcomes[-1].kind == "reset"
     assert bench.credits == 7 and bench.got.get(26, 0) == 0
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value), "entries lost by the reset"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "entries lost by the reset"
 
     # written again, the QP starts a new PSN space
     await restart_with_send(bench, qp, 5000, 20)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_cfg_applied(dut):
+    """The applied pulse of a configuration record comes when the QP table takes it, or at
+    the release of its move, and never when it is queued. A MODIFY to RESET queued while
+    another QP's rewind holds the unit is applied only at its own release."""
+    bench = Bench(dut, 56)
+    await bench.start()
+    log = {"queued": [], "taken": [], "moved": [], "applied": [], "released": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                log["queued"].append(cycle)
+            if int(dut.u_pick.take_cfg.value):
+                log["taken"].append(cycle)
+            if int(dut.u_pick.u_select.release_hold.value):
+                log["released"].append(cycle)
+                if int(dut.u_pick.rec_cfg.value):
+                    log["moved"].append(cycle)
+            if int(dut.rtx_cfg_applied.value):
+                log["applied"].append(cycle)
+
+    def check(records):
+        """Every record queued so far applied once, at its table write or its move's end."""
+        assert len(log["queued"]) == records and len(log["applied"]) == records, log
+        # the row is written in C, two cycles after the pick
+        ends = sorted([taken + 2 for taken in log["taken"]] + log["moved"])
+        assert log["applied"] == ends, log
+        for queued, applied in zip(log["queued"], log["applied"]):
+            assert applied >= queued + 2, f"record queued in cycle {queued} applied in {applied}"
+
+    cocotb.start_soon(watch())
+    moving = Requester(bench, 30, 3, 7000)
+    resetting = Requester(bench, 31, 4, 8000)
+    moving.configure()
+    resetting.configure()
+    await bench.run(5)
+    moving.message(WQE_WRITE, 3)
+    moving.message(WQE_SEND, 1)
+    resetting.message(WQE_SEND, 2)
+    await bench.drain(400)
+    check(2)
+
+    # a rewind of QP 30 holds the unit while the MODIFY to RESET of QP 31 waits
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 30, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    resetting.modify(QPS_RESET)
+    await bench.drain(2000)
+    assert [o.kind for o in bench.outcomes] == ["rewind", "reset"]
+    assert bench.holds == [(30, 1), (30, 0), (31, 1), (31, 0)], bench.holds
+    check(3)
+    queued, applied = log["queued"][-1], log["applied"][-1]
+    assert applied == log["moved"][-1] and applied > log["released"][0], log
+    assert applied - queued > 300, f"MODIFY to RESET applied {applied - queued} cycles after it was queued"
+    assert bench.got.get(31, 0) == 0
+
+    # a WRITE and a MODIFY to RTS go through the table, a MODIFY to ERROR through its move,
+    # and a second one through the move's drop
+    bench.hold_delay = (0, 12)
+    await restart_with_send(bench, resetting, 9000, 20)
+    resetting.modify(QPS_RTS)
+    await bench.drain(400)
+    moving.modify(QPS_ERROR)
+    await bench.drain(2000)
+    moving.modify(QPS_ERROR)
+    await bench.drain(400)
+    assert [o.kind for o in bench.outcomes][2:] == ["error", "drop"]
+    check(7)
+    assert len(log["moved"]) == 3
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_ack_behind_queued_modify(dut):
+    """An ACK record taken after a MODIFY to ERROR of its QP waits for the move, also while the
+    move waits for another QP's rewind and for its own hold, so every WQE of the QP is FLUSHED."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    log = {"modify": [], "ack": [], "status": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rtx_cfg_valid.value) and int(dut.rtx_cfg_ready.value):
+                record = unpack(RTX_CFG, int(dut.rtx_cfg.value))
+                if record["qpn"] == 33 and record["modify"]:
+                    log["modify"].append(cycle)
+            if int(dut.ack_valid.value) and int(dut.ack_ready.value):
+                if unpack(ACK, int(dut.ack.value))["qpn"] == 33:
+                    log["ack"].append(cycle)
+            if int(dut.cmpl_valid.value) and int(dut.cmpl_ready.value):
+                cmpl = unpack(CMPL, int(dut.cmpl.value))
+                if cmpl["qpn"] == 33:
+                    log["status"].append(cmpl["status"])
+
+    cocotb.start_soon(watch())
+    rewinding = Requester(bench, 32, 3, 7000)
+    moving = Requester(bench, 33, 4, 8000)
+    rewinding.configure()
+    moving.configure()
+    await bench.run(5)
+    rewinding.message(WQE_WRITE, 3)
+    for _ in range(3):
+        moving.message(WQE_SEND, 1)
+    await bench.drain(400)
+
+    # the move waits for QP 32's rewind, then for its own hold, with the ACK queued behind it
+    bench.hold_delay = (150, 150)
+    bench.ack.queue.append({"qpn": 32, "psn": 7002, "syndrome": SYN_NAK_SEQ})
+    await bench.run(10)
+    moving.modify(QPS_ERROR)
+    await bench.run(4)
+    bench.ack.queue.append({"qpn": 33, "psn": 8002})
+    await bench.drain(3000)
+
+    assert log["modify"] and log["ack"] and log["ack"][0] > log["modify"][0], log
+    assert [o.kind for o in bench.outcomes] == ["rewind", "error"]
+    assert log["status"] == [CST_FLUSHED] * 3, log
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -2119,7 +2282,7 @@ async def test_read_limit(dut):
     bench.ack.queue.append({"qpn": 40, "psn": 105})
     await bench.drain(400)
     check_all_completed(bench, [qp])
-    assert int(dut.free_len.value) == int(dut.fresh.value)
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value)
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
@@ -2167,7 +2330,7 @@ async def test_split_read_rewind(dut):
     await bench.drain(400)
     check_all_completed(bench, [qp])
     assert bench.model.in_use == 0
-    assert int(dut.free_len.value) == int(dut.fresh.value)
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value)
 
 
 # -----------------------------------------------------------------------------
@@ -2219,7 +2382,7 @@ async def test_random_errors(dut):
     errors = [e for e in bench.model.errors]
     assert bench.err_events == errors
     dut._log.info("outcomes %s, errors %s", [o.kind for o in bench.outcomes], errors)
-    assert int(dut.free_len.value) == int(dut.fresh.value), "tracking entries lost"
+    assert int(probe(dut, "free_len").value) == int(probe(dut, "fresh").value), "tracking entries lost"
 
 
 # -----------------------------------------------------------------------------
@@ -2510,7 +2673,7 @@ async def test_back_to_back_same_qp(dut):
 
     start = len(bench.ack_entries)
     forwards = []
-    bench.on_cycle = lambda: forwards.append(bench.cycle) if int(dut.b_forward.value) else None
+    bench.on_cycle = lambda: forwards.append(bench.cycle) if int(probe(dut, "b_forward").value) else None
     for index in range(10):
         bench.ack.queue.append({"qpn": 5, "psn": psn_add(firsts[5], index)})
     await bench.drain(2000)
@@ -2535,7 +2698,8 @@ async def test_back_to_back_alternating(dut):
     start = len(bench.ack_entries)
     forwards = []
     bench.on_cycle = lambda: forwards.append(bench.cycle) if (
-        int(dut.c_forward.value) and int(dut.c_bound.value)) else None
+        int(probe(dut, "c_forward").value) and int(dut.c_bound.value)
+        or int(probe(dut, "b_forward").value)) else None
     for index in range(8):
         for qpn in (7, 8):
             bench.ack.queue.append({"qpn": qpn, "psn": psn_add(firsts[qpn], index)})
@@ -2544,7 +2708,7 @@ async def test_back_to_back_alternating(dut):
     gaps = check_entry_rate(bench, start)
     dut._log.info("two QPs: ACK records entered the walk stage %s cycles apart", gaps)
     assert max(gaps) <= WALK_CYCLES, f"two QPs in turn took {gaps}"
-    assert forwards, "no row forwarded into the row stage"
+    assert forwards, "no row forwarded to a younger record"
 
     start = len(bench.ack_entries)
     for requester in requesters:
@@ -2680,14 +2844,14 @@ async def test_nak_behind_finish_wait(dut):
     await bench.drain(2000)
     set_live_psn(bench, 10, naked.psn)
 
-    # The Read request arrives as the ACK record enters the walk, so its gate message
-    # keeps the ACK record in the finish stage in the cycle after the walk stops.
+    # The Read request arrives as the ACK record reaches the row stage, so its gate
+    # message keeps the ACK record in the finish stage in the cycle after the walk stops.
     bench.ack.queue.append({"qpn": 6, "psn": 500})
     bench.ack.queue.append({"qpn": 10, "psn": 902, "syndrome": SYN_NAK_SEQ})
     finish_waits = 0
     for _ in range(400):
         await bench.run(1)
-        if int(dut.enter_ack.value) and not reader.wqes:
+        if int(dut.c_bound.value) and not reader.wqes:
             reader.message(WQE_READ, 1)
         if int(dut.fin_valid.value) and not int(dut.finish_go.value) and int(dut.b_valid.value):
             finish_waits += 1
