@@ -25,6 +25,7 @@ BUILD = REPO / "build" / "mutants"
 SIM_LIMIT = 1200
 PROOF_LIMIT = 3600
 PROOF_JOBS = 1
+PROVERS = ("eqy", "sby")
 MAX_WAIVERS = 2
 HUNG = re.compile(r"simulator exit code (137|-9)\b")
 
@@ -166,7 +167,7 @@ PREAMBLE = (
     "# Deliberate test bugs (mutants). Each row is a one-line fault that is applied to a copy of the RTL,\n"
     "# never to the product, and must be caught by the test named in its last column: a unit or top-level\n"
     "# test module, then after a double colon the tests of it that run. An equivalent mutant names its eqy\n"
-    "# proof there instead, and a waived one names waived, with its reason in waivers.txt.\n"
+    "# or sby proof there instead, and a waived one names waived, with its reason in waivers.txt.\n"
 )
 
 
@@ -378,10 +379,16 @@ def run_test(row, root):
 
 def run_proof(row, root):
     # The proof reads the original RTL from gold/ and the mutated copy from rtl/.
-    proof = REPO / row["test"].partition(":")[2]
+    # An eqy proof matches the two copies' registers, which a reset-value mutant
+    # defeats, so such a row names a miter proved from reset by sby instead.
+    kind, _, name = row["test"].partition(":")
+    proof = REPO / name
     if not proof.is_file():
         return "no proof"
-    command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "proof", str(proof)]
+    if kind == "sby":
+        command = ["sby", "-f", "-d", "proof", str(proof)]
+    else:
+        command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "proof", str(proof)]
     environment = dict(os.environ, TMPDIR="/tmp")
     try:
         result = subprocess.run(
@@ -403,11 +410,11 @@ def run_one(row):
     kind = row["test"].partition(":")[0]
     if kind == "waived":
         return "waived" if read_waivers().get(row["id"]) else "no reason in waivers.txt"
-    copy_sources(root, gold=kind == "eqy")
+    copy_sources(root, gold=kind in PROVERS)
     line = apply(row, root)
     if line is None:
         return "line gone"
-    outcome = run_proof(row, root) if kind == "eqy" else run_test(row, root)
+    outcome = run_proof(row, root) if kind in PROVERS else run_test(row, root)
 
     # A killed row keeps its log, but its simulator build is large and is not needed again
     if outcome.startswith("killed"):
