@@ -292,10 +292,11 @@ P picks at most one record per cycle, in this order of priority:
    a record first takes the hold of its QP and runs as the recovery job, and the hold's acknowledgement
    reaches the unit through the issue queue, behind issue records that must be picked first. A recovery job
    takes B, W and F like an ACK record and then takes the recovery steps in W (HEAD, SEARCH, CTX, TRUNC,
-   APPLY, RELEASE). A configuration record leaves its queue when C writes its row, or at RELEASE for a move,
-   and the pop is reported to the registers (``rtx_cfg_applied``). The registers keep the command busy and the
-   QP held until then, so software cannot start a command of the QP, such as a WRITE behind a MODIFY to RESET,
-   while a move still waits here.
+   APPLY, RELEASE). The QP context read of CTX and the write of APPLY are offered from registers one cycle
+   after they are formed, because the write data is built from the row register. A configuration record leaves
+   its queue when C writes its row, or at RELEASE for a move, and the pop is reported to the registers
+   (``rtx_cfg_applied``). The registers keep the command busy and the QP held until then, so software cannot
+   start a command of the QP, such as a WRITE behind a MODIFY to RESET, while a move still waits here.
 2. A hold acknowledgement at the head of the issue queue is popped. It uses no port.
 3. An issue record is picked when its QP is in no stage, A holds no record that takes a tracking entry
    (append or extend), C holds no extend, and the back end leaves the ports free. The ports are free when

@@ -297,7 +297,7 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        comes, so the rewind waits until the tracking pool runs out, past the ACK path bound.
      - medium
      - After four issue records are picked while a recovery job, RNR expiry or flush record waits, issue
-       records stop until the pipeline drains and the job is taken. The ACK path bound counts the turn (997
+       records stop until the pipeline drains and the job is taken. The ACK path bound counts the turn (999
        cycles) with no assumption on traffic.
      - ``unit/rtx::test_rewind_under_issue_stream``, ``unit/rtx::test_timeout_under_issue_stream``;
        ``tests/test_contention::test_recovery_under_small_packets``; assertions ``a_job_turn``,

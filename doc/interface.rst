@@ -1049,7 +1049,7 @@ its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recover
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 997 cycles, whatever the traffic. The count
+An ACK or READ_RSP record waits at the record port for at most 999 cycles, whatever the traffic. The count
 leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
 offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
 offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
@@ -1084,9 +1084,9 @@ A retired entry that completes a WQE offers a completion, so only Read requests 
 +--------------------------------------------------------------------------+--------+
 | walk over 16 entries that complete nothing (2n + 3)                      | 35     |
 +--------------------------------------------------------------------------+--------+
-| FINISH, HEAD, head entry read, CTX, TRUNC, APPLY and RELEASE             | 10     |
+| FINISH, HEAD, head entry read, CTX, TRUNC, APPLY and RELEASE             | 12     |
 +--------------------------------------------------------------------------+--------+
-| total                                                                    | 997    |
+| total                                                                    | 999    |
 +--------------------------------------------------------------------------+--------+
 
 A hold of a QP is acknowledged to the retransmit unit within 882 cycles and to the registers within 509

@@ -844,7 +844,7 @@ module lyr_rnic_tx
   // starts the count again, because a recovery of another QP may come first.
   // The longest case is a NAK at the head of the ACK queue that waits for its
   // hold, four issue records and its recovery.
-  localparam int ACK_PATH_BOUND = 997;
+  localparam int ACK_PATH_BOUND = 999;
 
   logic        rtx_qpc_read;
   logic        rtx_search;

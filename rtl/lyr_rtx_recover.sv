@@ -78,23 +78,25 @@ module lyr_rtx_recover
     logic [LEN_W-1:0]  msg_ofs;
   } rewind_t;
 
-  logic    [PTR_W-1:0] head_next;
-  logic                head_wait;
-  logic                head_load;
-  logic    [PSN_W-1:0] head_ofs;
-  logic    [PSN_W-1:0] head_last_plus;
-  logic                head_ofs_ok;
-  logic                ctx_sent;
-  qpc_t                rsp_word;
-  qpc_t                ctx_word;
-  qpc_t                ctx_rewound;
-  qpc_t                ctx_error;
-  rewind_t             rewind;
-  rewind_t             rewind_next;
-  logic                is_move;
-  logic                apply_qpc_done;
-  logic                apply_flush_done;
-  logic                qpc_skip;
+  logic     [PTR_W-1:0] head_next;
+  logic                 head_wait;
+  logic                 head_load;
+  logic     [PSN_W-1:0] head_ofs;
+  logic     [PSN_W-1:0] head_last_plus;
+  logic                 head_ofs_ok;
+  logic                 ctx_sent;
+  qpc_t                 rsp_word;
+  qpc_t                 ctx_word;
+  qpc_t                 ctx_rewound;
+  qpc_t                 ctx_error;
+  rewind_t              rewind;
+  rewind_t              rewind_next;
+  logic                 is_move;
+  logic                 apply_qpc_done;
+  logic                 apply_flush_done;
+  logic                 qpc_skip;
+  logic                 qpc_next_valid;
+  qpc_req_t             qpc_next;
 
   assign is_move = move_error || move_reset;
 
@@ -256,18 +258,31 @@ module lyr_rtx_recover
   assign apply_done = (qpc_skip || apply_qpc_done || (qpc_req_valid && qpc_req_ready))
       && (apply_flush_done || (flush_valid && flush_ready));
 
+  // The request is offered from flops one cycle after it is formed, because the
+  // write data built from the row register is too late for the port. Nothing
+  // is formed while a request is offered, so an accepted one is not repeated.
   always_comb begin
-    qpc_req_valid = 1'b0;
-    qpc_req       = '0;
-    qpc_req.qpn   = row_key;
+    qpc_next_valid = 1'b0;
+    qpc_next       = '0;
+    qpc_next.qpn   = row_key;
     if (step_ctx && !ctx_sent && !head_wait && !head_load) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_READ;
+      qpc_next_valid = !qpc_req_valid;
+      qpc_next.op    = QPC_READ;
     end
     if (step_apply && !apply_qpc_done && !qpc_skip) begin
-      qpc_req_valid = 1'b1;
-      qpc_req.op    = QPC_WRITE;
-      qpc_req.wdata = move_error ? ctx_error : ctx_rewound;
+      qpc_next_valid = !qpc_req_valid;
+      qpc_next.op    = QPC_WRITE;
+      qpc_next.wdata = move_error ? ctx_error : ctx_rewound;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qpc_req_valid <= 1'b0;
+      qpc_req       <= '0;
+    end else begin
+      if (qpc_next_valid) qpc_req <= qpc_next;
+      qpc_req_valid <= qpc_req_valid ? !qpc_req_ready : qpc_next_valid;
     end
   end
 

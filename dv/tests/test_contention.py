@@ -19,7 +19,7 @@ PRESCALE = 16
 
 # Record port wait of an ACK or READ_RSP record in the specification's recovery details. It leaves
 # out stall cycles that the ports do not show, so it is reported here and asserted at the top level.
-RECORD_WAIT_BOUND = 997
+RECORD_WAIT_BOUND = 999
 
 # -----------------------------------------------------------------------------
 # Port monitors
