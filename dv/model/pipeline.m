@@ -28,9 +28,10 @@ const
   RECORDS    : 2;    -- issue record FIFO depth
   ACKS       : 2;    -- ACK record FIFO depth
   CONFIGS    : 2;    -- configuration record FIFO depth
-  POOL       : 3;    -- tracking entries
+  POOL       : 2;    -- tracking entries
+  BOUND      : 2;    -- records the bound stage holds
+  TURN_PICKS : 4;    -- issue records a waiting job lets pass
   WRITE_LAG  : 6;    -- cycles a check-in write waits for the RAM port
-  WALK_EXTRA : 2;    -- cycles in W beyond one per entry decided
   RTX_BOUND  : 15;   -- cycles from a retransmit hold to its acknowledgement
   REGS_BOUND : 14;   -- the same for a register hold
 
@@ -122,11 +123,14 @@ type
     iss    : rec_t;
     ack    : ack_t;
     source : source_t;
-    row    : row_t;      -- as read in P
-    alloc  : ptr_t;      -- append, the free head taken
-    spare  : ptr_t;      -- append, the link of the free head
+    row    : row_t;      -- as read in P, or forwarded
+    alloc  : ptr_t;      -- append or extend, the free head taken
+    spare  : ptr_t;      -- its link, the next free head
+    last   : boolean;    -- it took the last free entry
     wqe    : wqe_t;      -- flush record
   end;
+
+  bound_t : array [0..BOUND-1] of stage_t;
 
   -- one entry read by the walk
   read_t : record
@@ -234,23 +238,29 @@ var
   free_count : 0..POOL;
   done_wqe   : array [qp_t] of widx_t;
 
+  free_tail  : ptr_t;
+  turn       : 0..TURN_PICKS;                  -- issue records past a waiting job
+
   -- record pipeline stages
+  stage_a    : stage_t;
   stage_c    : stage_t;
-  stage_b    : stage_t;
+  stage_b    : bound_t;                        -- slot 0 is the older
   stage_w    : stage_t;
   stage_f    : stage_t;
   phase      : phase_t;
   w_new      : row_t;                          -- row after the walk
   w_bound    : pos_t;                          -- PSNs before it are acknowledged
-  w_follow   : boolean;                        -- next entry to read
-  w_follow_at : ptr_t;
-  w_left     : 0..POOL;                        -- entries not read yet
-  w_read     : read_t;                         -- read last cycle
+  w_early    : boolean;                        -- head read as the record entered
+  w_pending  : boolean;                        -- next read not commanded yet
+  w_pending_at : ptr_t;
+  w_left     : 0..POOL;                        -- entries not commanded yet
+  w_read     : read_t;                         -- commanded, data not back
+  w_age      : 0..1;                           -- cycles since the command
   w_decision : read_t;                         -- registered, decided now
   w_chain    : 0..POOL;                        -- entries retired
   w_first    : ptr_t;
   w_last     : ptr_t;
-  w_cycles   : 0..POOL+WALK_EXTRA+3;
+  w_cycles   : 0..2*POOL+8;
   w_decided  : 0..POOL;
   w_deferred : boolean;                        -- first read deferred
   f_new      : row_t;
@@ -259,7 +269,6 @@ var
   f_last     : ptr_t;
   written_q  : qp_t;                           -- row written this cycle
   overwritten : row_t;                         -- its row before the write
-  written_by_f : boolean;                      -- written by F
 
   -- registers
   regs       : regs_state_t;
@@ -377,8 +386,8 @@ begin
   return a.head = b.head & a.tail = b.tail & a.tail_wqe = b.tail_wqe & a.tail_first = b.tail_first;
 end;
 
--- The QP table has one read and one write port, and nothing forwards a row,
--- so a write must find the row exactly as its record read it.
+-- A write must find the row exactly as its record read it or had it
+-- forwarded.
 procedure write_row(q: qp_t; r: row_t; seen: row_t; var written: boolean);
 begin
   assert !written "two QP table writes in one cycle";
@@ -389,16 +398,28 @@ begin
   table[q] := r;
 end;
 
--- Put a chain of retired entries at the front of the free list.
+-- Append a chain of retired entries at the free list's tail. An empty list
+-- takes the chain as its head, which a pop of the last entry left to it.
 procedure splice(n: 0..POOL; first: ptr_t; last: ptr_t; var link_written: boolean);
 begin
   if n > 0 then
-    assert !link_written "two link writes in one cycle";
-    link_written := true;
-    if free_count > 0 then link[last] := free_head; else undefine link[last]; end;
-    free_head := first;
+    if free_count > 0 then
+      assert !link_written "two link writes in one cycle";
+      link_written := true;
+      link[free_tail] := first;
+    else
+      free_head := first;
+    end;
+    undefine link[last];
+    free_tail := last;
     free_count := free_count + n;
   end;
+end;
+
+-- a pop whose link read has not landed in C yet
+function popping(s: stage_t): boolean;
+begin
+  return s.full & s.job = J_ISSUE & s.iss.kind != R_HOLD_ACK;
 end;
 
 -- every entry is in exactly one QP list or the free list
@@ -425,8 +446,18 @@ begin
       if pool[at].last + 1 != table[q].nxt then return false; end;
     end;
   end;
+  -- an entry in flight between P and C belongs to its record
+  for i: 0..1 do
+    if (i = 0 & popping(stage_a)) | (i = 1 & popping(stage_c)) then
+      if i = 0 then at := stage_a.alloc; else at := stage_c.alloc; end;
+      if seen[at] then return false; end;
+      seen[at] := true;
+    end;
+  end;
   if free_count > 0 then
     at := free_head;
+    if popping(stage_a) & !stage_a.last then at := stage_a.spare; end;
+    if popping(stage_c) & !stage_c.last then at := stage_c.spare; end;
     for i := 1 to POOL do
       if i <= free_count then
         if seen[at] then return false; end;
@@ -437,6 +468,7 @@ begin
         end;
       end;
     end;
+    if at != free_tail then return false; end;
   end;
   for e: ptr_t do
     if !seen[e] then return false; end;
@@ -518,11 +550,13 @@ procedure clear_walk();
 begin
   undefine w_new;
   undefine w_bound;
-  w_follow := false;
-  undefine w_follow_at;
+  w_early := false;
+  w_pending := false;
+  undefine w_pending_at;
   w_left := 0;
   undefine w_read;
   w_read.valid := false;
+  w_age := 0;
   undefine w_decision;
   w_decision.valid := false;
   w_chain := 0;
@@ -549,8 +583,8 @@ begin
 end;
 
 -- issue records of the QP not applied yet
-function issue_pending(q: qp_t): 0..RECORDS+1;
-var n: 0..RECORDS+1;
+function issue_pending(q: qp_t): 0..RECORDS+2;
+var n: 0..RECORDS+2;
 begin
   n := 0;
   for i: 0..RECORDS-1 do
@@ -558,8 +592,16 @@ begin
       if records[i].q = q & records[i].kind != R_HOLD_ACK then n := n + 1; end;
     end;
   end;
+  if stage_a.full & stage_a.job = J_ISSUE & stage_a.q = q then n := n + 1; end;
   if stage_c.full & stage_c.job = J_ISSUE & stage_c.q = q then n := n + 1; end;
   return n;
+end;
+
+procedure issue_behind(var s: stage_t; q: qp_t);
+begin
+  if s.full & s.job = J_ACK & s.q = q & s.ack.behind > 0 then
+    s.ack.behind := s.ack.behind - 1;
+  end;
 end;
 
 procedure issue_applied(q: qp_t);
@@ -569,15 +611,11 @@ begin
       if acks[i].q = q & acks[i].behind > 0 then acks[i].behind := acks[i].behind - 1; end;
     end;
   end;
-  if stage_c.full & stage_c.job = J_ACK & stage_c.q = q & stage_c.ack.behind > 0 then
-    stage_c.ack.behind := stage_c.ack.behind - 1;
-  end;
-  if stage_b.full & stage_b.job = J_ACK & stage_b.q = q & stage_b.ack.behind > 0 then
-    stage_b.ack.behind := stage_b.ack.behind - 1;
-  end;
-  if stage_w.full & stage_w.job = J_ACK & stage_w.q = q & stage_w.ack.behind > 0 then
-    stage_w.ack.behind := stage_w.ack.behind - 1;
-  end;
+  issue_behind(stage_a, q);
+  issue_behind(stage_c, q);
+  issue_behind(stage_b[0], q);
+  issue_behind(stage_b[1], q);
+  issue_behind(stage_w, q);
 end;
 
 -- PSNs before the bound are acknowledged by a walk that starts at DECIDE
@@ -607,38 +645,68 @@ begin
   endswitch;
 end;
 
--- The walk reads one entry and its link through the pool port and a link
--- read port. The entry is registered in the next cycle and decided in the
--- one after.
-procedure read_entry(var pool_used: boolean);
+-- The walk commands a read of an entry and its link through the pool port
+-- and a link read port. The data comes back two cycles later and is
+-- registered, and the entry is decided in the cycle after that.
+procedure read_entry(at: ptr_t; var pool_used: boolean; var link_read: boolean);
 begin
   assert !pool_used "two tracking pool accesses in one cycle";
+  assert !link_read "two link reads in one cycle";
+  assert !w_read.valid "walk read commanded over one in flight";
   pool_used := true;
+  link_read := true;
+  w_left := w_left - 1;
   w_read.valid := true;
-  w_read.at := w_follow_at;
-  w_read.entry := pool[w_follow_at];
-  if w_left > 0 then
-    w_read.link := link[w_follow_at];
-    w_follow_at := link[w_follow_at];
-    w_left := w_left - 1;
-  else
-    undefine w_read.link;
-    w_follow := false;
-    undefine w_follow_at;
+  w_read.at := at;
+  w_read.entry := pool[at];
+  if w_left > 0 then w_read.link := link[at]; else undefine w_read.link; end;
+  w_age := 0;
+end;
+
+-- A read registers in the cycle its data comes back, and the next one is
+-- commanded in that cycle from the link it brought. An extend's pool write
+-- at C defers a command by one cycle.
+procedure advance_reads(defer: boolean; var pool_used: boolean; var link_read: boolean);
+begin
+  if w_read.valid then
+    if w_age = 0 then
+      w_age := 1;
+    else
+      assert !w_decision.valid "walk registers an entry over an undecided one";
+      w_decision := w_read;
+      undefine w_read;
+      w_read.valid := false;
+      w_age := 0;
+      if w_left > 0 then
+        w_pending := true;
+        w_pending_at := w_decision.link;
+      end;
+    end;
+  end;
+  if w_pending & phase = W_WALK then
+    if defer then
+      cover "walk read deferred for an extend" true;
+      assert w_decided = 0 & !w_early "walk read deferred after the first";
+      w_deferred := true;
+    else
+      w_pending := false;
+      read_entry(w_pending_at, pool_used, link_read);
+      undefine w_pending_at;
+    end;
   end;
 end;
 
-procedure start_walk(s: stage_t; defer: boolean; var pool_used: boolean);
+procedure start_walk(s: stage_t; defer: boolean; var pool_used: boolean; var link_read: boolean);
 begin
   w_new := s.row;
   w_bound := walk_bound(s);
-  w_follow := true;
-  w_follow_at := s.row.head;
-  w_left := s.row.count - 1;
-  cover "walk read deferred for an extend" defer;
-  w_deferred := defer;
-  if !defer then read_entry(pool_used); end;
   phase := W_WALK;
+  if !w_early then
+    w_left := s.row.count;
+    w_pending := true;
+    w_pending_at := s.row.head;
+  end;
+  advance_reads(defer, pool_used, link_read);
 end;
 
 -- The rewind, error and reset steps of a held QP, run alone.
@@ -653,7 +721,8 @@ begin
   alias q: stage_w.q do
     assert held[OWN_RTX][q] & !busy[q] & hold_state = H_HELD & hold_q = q
       "recovery move of a QP that is not held";
-    assert !stage_c.full & !stage_b.full & !stage_f.full "recovery move not alone in the pipeline";
+    assert !stage_a.full & !stage_c.full & !stage_b[0].full & !stage_f.full
+      "recovery move not alone in the pipeline";
     r := stage_w.row;
     live := context(q);
     if stage_w.source = SRC_NAK & stage_w.ack.kind = A_NAK & !r.failed then
@@ -759,24 +828,34 @@ begin
   end;
 end;
 
--- F: write back the row, splice the retired chain, return the credits.
+-- F: write back the row, append the retired chain, return the credits.
 procedure finish_cycle(var row_written: boolean; var link_written: boolean);
 var s: stage_t;
 begin
   if !stage_f.full then return; end;
   s := stage_f;
 
-  -- The record in C read the row before this write, so F waits a cycle.
-  if stage_c.full & stage_c.q = s.q then
-    cover "F waits for a record of its QP in C" true;
+  -- The record in C took the row before this write, and an issue record in
+  -- C writes the row and a link itself.
+  if stage_c.full & (stage_c.q = s.q | stage_c.job = J_ISSUE) then
+    cover "F waits for a record of its QP in C" stage_c.q = s.q;
+    cover "F waits for an issue record in C" stage_c.q != s.q;
     return;
   end;
 
   write_row(s.q, f_new, s.row, row_written);
-  written_by_f := true;
-  if stage_b.full & stage_b.q = s.q then
-    cover "row forwarded from F to B" true;
-    stage_b.row := f_new;
+  for i: 0..BOUND-1 do
+    if holds(stage_b[i], s.q) then
+      cover "row forwarded from F to B" true;
+      stage_b[i].row := f_new;
+    end;
+  end;
+
+  -- The read of a record in A was commanded before this write, so C takes
+  -- the row that F keeps for a cycle.
+  if holds(stage_a, s.q) then
+    cover "row kept by F taken in C" true;
+    stage_a.row := f_new;
   end;
   splice(f_chain, f_first, f_last, link_written);
   chan.credit := chan.credit + f_new.una - s.row.una;
@@ -797,7 +876,7 @@ end;
 
 -- W: DECIDE, the retirement walk and the recovery steps. A stop hands the
 -- record to F for the next cycle.
-procedure walk_stage(c: chan_t; defer: boolean; var pool_used: boolean;
+procedure walk_stage(c: chan_t; defer: boolean; var pool_used: boolean; var link_read: boolean;
                      var row_written: boolean; var link_written: boolean;
                      var nak_pass: boolean);
 var s: stage_t;
@@ -808,18 +887,20 @@ begin
   s := stage_w;
   switch phase
   case W_DECIDE:
-    w_cycles := 1;
-    -- A walk starts only once F is empty or finishing, and the pick rules
-    -- keep B empty in the cycle before F waits, so DECIDE never has to wait.
-    assert !(walk_starts(s) & stage_f.full) "walk starts while F waits";
-    if s.job = J_ACK then
+    w_cycles := w_cycles + 1;
+    if walk_starts(s) & stage_f.full then
+      -- the walk result registers are still F's
+      cover "DECIDE waits for F" true;
+      advance_reads(defer, pool_used, link_read);
+    elsif s.job = J_ACK then
       assert s.ack.behind = 0 "ACK record applied before an issue record queued ahead of it";
       if walk_starts(s) then
         assert s.ack.p < context(s.q) "acknowledged a PSN that was not sent";
-        start_walk(s, defer, pool_used);
+        start_walk(s, defer, pool_used, link_read);
       elsif s.ack.kind != A_ACK & in_window(s) then
         -- stays at the head for its hold, and later picks go back
         assert nacks > 0 & acks[0].tag = s.ack.tag "passing NAK is not at the head";
+        assert !stage_f.full "NAK passes while an older record waits in F";
         nak_pass := true;
         nak_passed := true;
         empty_stage(stage_w);
@@ -831,7 +912,7 @@ begin
       end;
     else
       if walk_starts(s) then
-        start_walk(s, defer, pool_used);
+        start_walk(s, defer, pool_used, link_read);
       else
         phase := W_STEPS;
       end;
@@ -843,8 +924,8 @@ begin
     if w_decision.valid then
       w_decided := w_decided + 1;
       e := w_decision.entry;
-      if e.done & e.last < w_bound then
-        complete(s.q, e.wqe, true, w_bound);
+      if e.last < w_bound then
+        if e.done then complete(s.q, e.wqe, true, w_bound); end;
         if w_chain = 0 then w_first := w_decision.at; end;
         w_last := w_decision.at;
         w_chain := w_chain + 1;
@@ -859,15 +940,17 @@ begin
       else
         stop := true;
       end;
+      undefine w_decision;
+      w_decision.valid := false;
     end;
     if stop then
       assert !stage_f.full "walk stops while F is taken";
-
-      -- An extend's pool write at C can defer the first read by one cycle.
-      if w_deferred then
-        assert w_cycles <= w_decided + WALK_EXTRA + 1 "deferred walk took more than n + 3 cycles in W";
+      if w_early then
+        assert w_cycles <= 2 * w_decided + 1 "walk with its head read on entry took more than 2n + 1 cycles in W";
+      elsif !w_deferred then
+        assert w_cycles <= 2 * w_decided + 2 "walk took more than 2n + 2 cycles in W";
       else
-        assert w_cycles <= w_decided + WALK_EXTRA "walk took more than n + 2 cycles in W";
+        assert w_cycles <= 2 * w_decided + 3 "deferred walk took more than 2n + 3 cycles in W";
       end;
       if w_bound > w_new.una then w_new.una := w_bound; end;
       stage_f := s;
@@ -880,11 +963,8 @@ begin
       empty_stage(stage_w);
       clear_walk();
     else
-      assert w_read.valid | w_follow "walk with nothing to read or decide";
-      w_decision := w_read;
-      undefine w_read;
-      w_read.valid := false;
-      if w_follow & !defer then read_entry(pool_used); end;
+      assert w_read.valid | w_pending "walk with nothing to read or decide";
+      advance_reads(defer, pool_used, link_read);
     end;
 
   case W_STEPS:
@@ -904,7 +984,9 @@ begin
   endswitch;
 end;
 
--- C: issue records apply their row update from the RAM data and leave.
+-- C: issue records apply their row update from the RAM data and leave. The
+-- pop's link read lands here and becomes the free head, unless the pop took
+-- the last entry.
 procedure apply_issue(s: stage_t; var pool_used: boolean; var row_written: boolean;
                       var link_written: boolean);
 var r: row_t;
@@ -912,58 +994,65 @@ begin
   alias q: s.q do
     r := s.row;
     assert !r.failed "issue record after the error move";
-    if s.iss.kind = R_MESSAGE then
-      assert free_count > 0 & free_head = s.alloc "free head moved between P and C of an append";
-      free_count := free_count - 1;
-      if free_count > 0 then free_head := s.spare; else undefine free_head; end;
-      if r.count > 0 then
-        assert !link_written "two link writes in one cycle";
-        link_written := true;
-        link[r.tail] := s.alloc;
-      else
-        r.head := s.alloc;
-      end;
-      undefine link[s.alloc];
-      r.tail := s.alloc;
-      r.count := r.count + 1;
-      r.tail_wqe := s.iss.wqe;
-      r.tail_first := s.iss.first;
-    else
-      assert r.count > 0 & r.tail_wqe = s.iss.wqe "Read extension of another message";
+    if !s.last then free_head := s.spare; end;
+    if s.iss.kind = R_READ then
+      assert r.count = 0 | r.tail_wqe = s.iss.wqe "Read extension of another message";
       assert !pool_used "two tracking pool accesses in one cycle";
       pool_used := true;
-      pool[r.tail].last := s.iss.last;
-      pool[r.tail].done := s.iss.done;
+      pool[s.alloc].wqe := s.iss.wqe;
+      pool[s.alloc].first := s.iss.first;
+      pool[s.alloc].last := s.iss.last;
+      pool[s.alloc].done := s.iss.done;
     end;
+    if r.count > 0 then
+      assert !link_written "two link writes in one cycle";
+      link_written := true;
+      link[r.tail] := s.alloc;
+    else
+      r.head := s.alloc;
+    end;
+    undefine link[s.alloc];
+    r.tail := s.alloc;
+    r.count := r.count + 1;
+    r.tail_wqe := s.iss.wqe;
+    r.tail_first := s.iss.first;
     r.nxt := s.iss.last + 1;
     write_row(q, r, s.row, row_written);
     issue_applied(q);
   end;
 end;
 
--- P: pick at most one record. The checks use the stages as they stood at
--- the start of the cycle (sc, sb, sw, sf).
-procedure pick(sc: stage_t; sb: stage_t; sw: stage_t; sf: stage_t; quiet: boolean;
-               head_waits: boolean; var pool_used: boolean; row_written: boolean);
+-- P: pick at most one record into A. The checks use the stages as they stood
+-- at the start of the cycle (sa, sc, sw, sf, and B as bound_records saw it).
+procedure pick(sa: stage_t; sc: stage_t; sb: bound_t; sw: stage_t;
+               sf: stage_t; quiet: boolean; head_waits: boolean; var pool_used: boolean;
+               var link_read: boolean);
 var s: stage_t;
 var m: rec_t;
 var a: ack_t;
 var recover_ready: boolean;
+var job_waits: boolean;
 var waiting: boolean;
+var empty: boolean;
+var bound_count: 0..BOUND+2;
 begin
-  if (sc.full & (sc.job = J_FLUSH | sc.job = J_RECOVER)) | (sb.full & sb.job = J_RECOVER)
-     | (sw.full & sw.job = J_RECOVER) | (sf.full & sf.job = J_RECOVER) then
+  if (sa.full & (sa.job = J_FLUSH | sa.job = J_RECOVER)) | (sc.full & (sc.job = J_FLUSH | sc.job = J_RECOVER))
+     | (sb[0].full & sb[0].job = J_RECOVER) | (sw.full & sw.job = J_RECOVER) | (sf.full & sf.job = J_RECOVER) then
     return;
   end;
 
   recover_ready := hold_state = H_HELD;
-  waiting := recover_ready | flush_rec | nconfigs > 0;
+  job_waits := recover_ready | flush_rec;
+  waiting := job_waits | nconfigs > 0;
+  empty := !sa.full & !sc.full & !sb[0].full & !sw.full & !sf.full;
+  if !job_waits then turn := 0; end;
   undefine s;
   s.full := false;
 
   -- recovery jobs and flush records run alone
-  if (recover_ready | flush_rec) & !sc.full & !sb.full & !sw.full & !sf.full then
+  if job_waits & empty then
     s.full := true;
+    turn := 0;
     if recover_ready then
       s.job := J_RECOVER;
       s.q := hold_q;
@@ -984,32 +1073,56 @@ begin
     hold_state := H_HELD;
     pop_record();
 
-  -- issue record
-  elsif nrecords > 0 & !(recover_ready & hold_src = SRC_CONFIG) & quiet
-        & !holds(sc, records[0].q) & !holds(sb, records[0].q) & !holds(sw, records[0].q)
-        & !holds(sf, records[0].q) & !(sc.full & sc.job = J_ISSUE) then
+  -- issue record, every one an append or an extend here
+  elsif nrecords > 0 & quiet & !(job_waits & turn = TURN_PICKS)
+        & !holds(sa, records[0].q) & !holds(sc, records[0].q) & !holds(sb[0], records[0].q)
+        & !holds(sb[1], records[0].q) & !holds(sw, records[0].q) & !holds(sf, records[0].q)
+        & !(sa.full & sa.job = J_ISSUE) & !(sc.full & sc.job = J_ISSUE & sc.iss.kind = R_READ) then
     m := records[0];
+    assert free_count > 0 "issue record waits for a free tracking entry";
     pop_record();
+    if job_waits then
+      cover "issue record passes a waiting job" true;
+      turn := turn + 1;
+    end;
     s.full := true;
     s.job := J_ISSUE;
     s.q := m.q;
     s.iss := m;
+
+    -- pop the free head and read its link
+    assert !link_read "two link reads in one cycle";
+    link_read := true;
+    s.alloc := free_head;
+    s.last := free_count = 1;
+    if free_count > 1 then s.spare := link[free_head]; end;
+    free_count := free_count - 1;
+    if free_count = 0 then
+      cover "pop of the last free entry" true;
+      undefine free_head;
+      undefine free_tail;
+    end;
     if m.kind = R_MESSAGE then
-      assert free_count > 0 "issue record waits for a free tracking entry";
       assert !pool_used "two tracking pool accesses in one cycle";
       pool_used := true;
-      s.alloc := free_head;
-      if free_count > 1 then s.spare := link[free_head]; end;
-      pool[free_head].wqe := m.wqe;
-      pool[free_head].first := m.first;
-      pool[free_head].last := m.last;
-      pool[free_head].done := m.done;
+      pool[s.alloc].wqe := m.wqe;
+      pool[s.alloc].first := m.first;
+      pool[s.alloc].last := m.last;
+      pool[s.alloc].done := m.done;
     end;
 
   -- ACK record, the first one not picked yet
-  elsif picked < nacks & !waiting & !head_waits & !sb.full & !(sc.full & sc.job != J_ISSUE) then
+  elsif picked < nacks & !waiting & !head_waits then
     a := acks[picked];
-    if !issue_queued(a.q) & !holds(sc, a.q) & !holds(sb, a.q) then
+    bound_count := 0;
+    if sa.full & sa.job = J_ACK then bound_count := bound_count + 1; end;
+    if sc.full & sc.job = J_ACK then bound_count := bound_count + 1; end;
+    for i: 0..BOUND-1 do
+      if sb[i].full then bound_count := bound_count + 1; end;
+    end;
+    if !issue_queued(a.q) & !holds(sa, a.q) & !holds(sc, a.q) & !holds(sb[0], a.q)
+       & !holds(sb[1], a.q) & bound_count <= 1 then
+      cover "ACK record picked with another bound for B" bound_count = 1;
       picked := picked + 1;
       s.full := true;
       s.job := J_ACK;
@@ -1018,20 +1131,11 @@ begin
     end;
   end;
 
-  -- Every picked record reads its row. A read in the cycle of F's write of
-  -- the same row returns the old row, and C takes the row F keeps instead,
-  -- which is what the table holds here.
+  -- The row read returns every write commanded in this cycle or earlier.
   if s.full then
-    assert !stage_c.full "C still taken at a pick";
+    assert !stage_a.full "A still taken at a pick";
     s.row := table[s.q];
-    if row_written & written_q = s.q then
-      if written_by_f & s.job = J_ACK then
-        cover "row forwarded from F to C" true;
-      else
-        s.row := overwritten;
-      end;
-    end;
-    stage_c := s;
+    stage_a := s;
   end;
 end;
 
@@ -1040,12 +1144,15 @@ procedure rtx_cycle(c: chan_t);
 var quiet: boolean;
 var defer: boolean;
 var pool_used: boolean;
+var link_read: boolean;
 var row_written: boolean;
 var link_written: boolean;
 var nak_pass: boolean;
+var entered: boolean;
 var head_waits: boolean;
+var sa: stage_t;
 var sc: stage_t;
-var sb: stage_t;
+var sb: bound_t;
 var sw: stage_t;
 var sf: stage_t;
 begin
@@ -1068,32 +1175,38 @@ begin
     end;
   end;
 
-  -- An issue record needs the ports free in this cycle and the next, so
-  -- the back end is sampled before any stage moves.
+  -- The issue pick looks at the back end before any stage moves.
   head_waits := nak_passed;
+  sa := stage_a;
   sc := stage_c;
   sb := stage_b;
   sw := stage_w;
   sf := stage_f;
-  quiet := !(sw.full & phase = W_DECIDE & walk_starts(sw)) & !w_follow & !w_decision.valid
-         & !sf.full;
+  quiet := !(sw.full & phase = W_DECIDE & walk_starts(sw) & !w_early) & !w_pending
+         & !(w_read.valid & w_left > 0) & !w_decision.valid;
   defer := sc.full & sc.job = J_ISSUE & sc.iss.kind = R_READ;
   pool_used := false;
+  link_read := false;
   row_written := false;
   link_written := false;
   nak_pass := false;
+  entered := false;
   undefine written_q;
   undefine overwritten;
-  written_by_f := false;
 
   finish_cycle(row_written, link_written);
-  walk_stage(c, defer, pool_used, row_written, link_written, nak_pass);
+  walk_stage(c, defer, pool_used, link_read, row_written, link_written, nak_pass);
 
-  -- B moves on once W is free and no older record of its QP is in W or F
-  if stage_b.full & !stage_w.full & !holds(sw, stage_b.q) & !holds(sf, stage_b.q) then
-    stage_w := stage_b;
+  -- The older record of B moves on once W is free and no record of its QP
+  -- is in W or F, but not behind a NAK that passed at DECIDE, which must
+  -- cancel it. A NAK also needs F empty in its DECIDE cycle.
+  if stage_b[0].full & !stage_w.full & !holds(sw, stage_b[0].q) & !holds(sf, stage_b[0].q) & !nak_pass
+     & !(stage_b[0].job = J_ACK & stage_b[0].ack.kind != A_ACK & stage_f.full) then
+    stage_w := stage_b[0];
     phase := W_DECIDE;
-    empty_stage(stage_b);
+    entered := true;
+    stage_b[0] := stage_b[1];
+    empty_stage(stage_b[1]);
   end;
 
   -- C
@@ -1105,24 +1218,44 @@ begin
     case J_FLUSH:
       complete(sc.q, sc.wqe, false, 0);
     else
-      assert !stage_b.full "C holds a record that B cannot take";
-      stage_b := sc;
+      assert !stage_b[BOUND-1].full "C holds a record that B cannot take";
+      if stage_b[0].full then stage_b[1] := sc; else stage_b[0] := sc; end;
     endswitch;
   end;
 
-  pick(sc, sb, sw, sf, quiet, head_waits, pool_used, row_written);
+  -- A
+  stage_c := stage_a;
+  empty_stage(stage_a);
 
-  -- A passing NAK cancels the ACK records picked after it, which are in B
-  -- and C by the end of its DECIDE cycle.
+  pick(sa, sc, sb, sw, sf, quiet, head_waits, pool_used, link_read);
+
+  -- Early head read of a record entering W, skipped for an append or pop at
+  -- P or an extend at C, in which case DECIDE reads the head.
+  if entered & walk_starts(stage_w) then
+    if pool_used | link_read then
+      cover "head read on entry skipped" true;
+    else
+      w_left := stage_w.row.count;
+      read_entry(stage_w.row.head, pool_used, link_read);
+      w_early := true;
+    end;
+  end;
+
+  -- A passing NAK cancels the ACK records picked after it, which are in A, C
+  -- and B by the end of its DECIDE cycle.
   if nak_pass then
-    cover "passing NAK cancels a pick" (stage_c.full & stage_c.job = J_ACK) | (stage_b.full & stage_b.job = J_ACK);
-    if stage_b.full & stage_b.job = J_ACK then empty_stage(stage_b); end;
+    cover "passing NAK cancels a pick" (stage_a.full & stage_a.job = J_ACK)
+      | (stage_c.full & stage_c.job = J_ACK) | stage_b[0].full;
+    if stage_a.full & stage_a.job = J_ACK then empty_stage(stage_a); end;
     if stage_c.full & stage_c.job = J_ACK then empty_stage(stage_c); end;
+    for i: 0..BOUND-1 do
+      if stage_b[i].full & stage_b[i].job = J_ACK then empty_stage(stage_b[i]); end;
+    end;
+    assert !stage_b[0].full & !stage_b[1].full "record left in B behind a passing NAK";
     picked := 0;
   end;
   undefine written_q;
   undefine overwritten;
-  written_by_f := false;
 end;
 -- =============================================================================
 -- Prefetch
@@ -1548,7 +1681,9 @@ begin
     first := false;
     previous := e;
   end;
+  free_tail := previous;
   free_count := POOL;
+  turn := 0;
 
   pick_valid := false;
   undefine pick_q;
@@ -1574,8 +1709,9 @@ begin
   hold_state := H_NONE;
   undefine hold_q;
   undefine hold_src;
+  empty_stage(stage_a);
   empty_stage(stage_c);
-  empty_stage(stage_b);
+  for i: 0..BOUND-1 do empty_stage(stage_b[i]); end;
   empty_stage(stage_w);
   empty_stage(stage_f);
   undefine phase;
@@ -1586,7 +1722,6 @@ begin
   undefine f_last;
   undefine written_q;
   undefine overwritten;
-  written_by_f := false;
   regs := RG_IDLE;
   undefine regs_q;
   flush_req := false;
