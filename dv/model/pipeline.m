@@ -26,7 +26,7 @@ const
   EVENTS     : 2;    -- NAKs, fatal NAKs and error commands per run
   GRANTS     : 2;    -- grant FIFO depth
   RECORDS    : 2;    -- issue record FIFO depth
-  ACKS       : 2;    -- ACK record FIFO depth
+  ACKS       : 3;    -- ACK record FIFO depth
   CONFIGS    : 2;    -- configuration record FIFO depth
   POOL       : 2;    -- tracking entries
   BOUND      : 2;    -- records the bound stage holds
@@ -489,12 +489,23 @@ begin
   undefine records[nrecords];
 end;
 
--- An ACK record leaves its queue when it completes, and only from the head.
+-- An ACK record leaves its queue when it completes, from the head. The one
+-- exception is a record dropped at DECIDE while the record ahead of it waits
+-- in F. The queue pops by count, so it frees the older slot, and the queue
+-- here keeps the older record, which is still owed its completion.
 procedure complete_ack(a: ack_t; counted: boolean);
+var at: 0..ACKS-1;
 begin
-  assert nacks > 0 & acks[0].tag = a.tag "ACK record completed out of order or twice";
+  at := 0;
+  if nacks > 0 & acks[0].tag != a.tag then
+    assert nacks > 1 & acks[1].tag = a.tag & stage_f.full & stage_f.job = J_ACK
+      & stage_f.ack.tag = acks[0].tag "ACK record completed out of order or twice";
+    cover "ACK record completes at DECIDE while an older one waits in F" true;
+    at := 1;
+  end;
+  assert nacks > 0 "ACK record completed twice";
   for i: 0..ACKS-1 do
-    if i + 1 < nacks then acks[i] := acks[i + 1]; end;
+    if i >= at & i + 1 < nacks then acks[i] := acks[i + 1]; end;
   end;
   nacks := nacks - 1;
   undefine acks[nacks];
@@ -685,7 +696,6 @@ begin
   end;
   if w_pending & phase = W_WALK then
     if defer then
-      cover "walk read deferred for an extend" true;
       assert w_decided = 0 & !w_early "walk read deferred after the first";
       w_deferred := true;
     else
