@@ -138,18 +138,32 @@ applies releases and flushes.
 
 The retransmit unit has its input queues (issue records, ACK records, configuration records and one offered
 flush record), the hold of the QP under recovery, and the record pipeline of the architecture
-(Microarchitecture, section 4.2) in its earlier form, with five stages P, C, B, W and F (section 3.4) and the
-pick and hazard rules of that form. The QP table row holds the oldest unacknowledged PSN, one past the newest
-tracked PSN, the list head, tail and count, the tail entry's WQE and first PSN, and an error flag. The pool
-entries are linked per QP, and free entries are linked from a free head. The table and the link RAM have one
-read and one write port, and the pool has one port. A row is read in P and reaches C in the next cycle. F
-forwards the row it writes to a record of the same QP in B, and to one read in F's own cycle, which takes the
-written row in C. F waits while C holds a record of its QP, and a record in B waits while one of its QP is in
-W or F. Every row write must find the row exactly as its record read it or had it forwarded. The walk reads an
-entry and its link in one cycle, registers the entry in the next and decides on it in the one after, reading
-ahead one entry per cycle. It stops on an entry that is not retired, on one that ends exactly at the
-acknowledged PSN, or at the end of the list, and n counts the entries it decided on. ACK records carry a tag,
-and a record completes only from the head of the ACK queue.
+(Microarchitecture, section 4.2) with its six stages P, A, C, B, W and F and the pick and hazard rules of
+sections 4.2.1 and 4.2.2. B holds two records and is drained in order. The QP table row holds the oldest
+unacknowledged PSN, one past the newest tracked PSN, the list head, tail and count, the tail entry's WQE and
+first PSN, and an error flag. Every message and every Read request has its own pool entry. The entries are
+linked per QP, and free entries are linked from a free head to a free tail. The table and the link RAM have
+one read and one write port, and the pool has one port.
+
+Every memory command is registered, so a read returns its data two cycles after the command, with every write
+commanded in the same cycle or earlier. A row read in P therefore reaches C two cycles later. F forwards the
+row it writes to the records of its QP in B and to one in A, whose read missed the write. F waits while C
+holds a record of its QP or an issue record, and a record in B waits while one of its QP is in W or F. Every
+row write must find the row exactly as its record read it or had it forwarded.
+
+An append or extend pops the free head at P and reads its link, which lands in C and becomes the free head, so
+a pick in that cycle takes the forwarded head. A pop of the last entry leaves the head to the next append. F
+and the recovery's truncation append retired chains at the tail. An append writes its entry at P, and an
+extend writes its own entry at C from the row's tail fields.
+
+The head entry of a record that can walk is read as it passes from B to W, unless P pops or appends or C
+extends in that cycle, and DECIDE then reads it. Each later read is commanded in the cycle in which the
+previous entry is registered, from the link that came with it, and an extend's pool write at C defers a
+command by one cycle. The walk stops on an entry that is not retired, on one that ends exactly at the
+acknowledged PSN, or at the end of the list, and n counts the entries it decided on. A walk starts only when F
+is empty or finishes in that cycle, and W takes no record from B in the cycle in which a NAK passes at DECIDE,
+because that record must be cancelled with the others picked after the NAK. ACK records carry a tag, and a
+record completes from the head of the ACK queue, except as section 5.14 describes.
 
 The send state is the stream position of the next packet, without PSN wrap, which the message model covers.
 ACK and NAK records name only PSNs on the wire, and records left over from before a rewind are dropped, which
@@ -177,9 +191,12 @@ table.
 +------------------------------------------------------+------------------------------------------------------+
 | issue record FIFO                                    | 2 entries                                            |
 +------------------------------------------------------+------------------------------------------------------+
-| record pipeline, P to C to B                         | 1 each                                               |
+| record pipeline, P to A to C to B                    | 1 each                                               |
 +------------------------------------------------------+------------------------------------------------------+
-| W for a walk over n entries                          | n + 2, or n + 3 when the first read is deferred      |
+| QP table, pool and link RAM read data                | 2 after the command                                  |
++------------------------------------------------------+------------------------------------------------------+
+| W for a walk over n entries                          | 2n + 1 with the head read on entry, 2n + 2 when      |
+|                                                      | DECIDE reads it, 2n + 3 when that read is deferred   |
 +------------------------------------------------------+------------------------------------------------------+
 | recovery steps after F (HEAD to TRUNC, then APPLY)   | 1 and 1, then RELEASE waits for the flush handshake  |
 +------------------------------------------------------+------------------------------------------------------+
@@ -203,7 +220,7 @@ The model's sizes are listed in the following table.
 +---------------------------+-----------------------------------------------------------------------------+
 | PSN credits               | 2                                                                           |
 +---------------------------+-----------------------------------------------------------------------------+
-| tracking entries          | 3, every message and Read request of the workload                           |
+| tracking entries          | 2, one per PSN credit, so entries are reused and the free list runs empty   |
 +---------------------------+-----------------------------------------------------------------------------+
 | issue record FIFO         | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
@@ -214,10 +231,17 @@ The model's sizes are listed in the following table.
 +---------------------------+-----------------------------------------------------------------------------+
 | ACK record FIFO           | 2 entries                                                                   |
 +---------------------------+-----------------------------------------------------------------------------+
+| bound stage               | 2 records                                                                   |
++---------------------------+-----------------------------------------------------------------------------+
 
 With two credits the Read is still cut into two requests when the Send holds a credit, so the Read extension,
-a walk over two entries and a rewind inside a Read are all reached. The size of the issue pipeline model before
-the record pipeline was added (a 2-packet Send and three credits) is run outside ``make model`` (section 4).
+a walk over two entries and a rewind inside a Read are all reached. An entry is taken for each message and Read
+request and returned at F, together with its credits, so two entries never run short, and a pop of the last
+free entry meets F's append of a retired chain (Design review results, P14). Two ACK records already fill B
+behind a walk. A third ACK record is needed for a walk to wait at DECIDE for F and for the case of section
+5.14, so that size is run outside ``make model`` without the liveness check, which it would take hours to
+prove (section 4). The size of the issue pipeline model before the record pipeline was added (a 2-packet Send
+and three credits) is also run outside ``make model``.
 
 3.3 Properties
 --------------
@@ -254,23 +278,26 @@ The properties are listed in the following table.
 |                                         | 14 cycles                                                     |
 +-----------------------------------------+---------------------------------------------------------------+
 | record data                             | every QP table write finds the row exactly as its record read |
-|                                         | it or had it forwarded, only an ACK record reads a row in the |
-|                                         | cycle of its write, and no port of the table, the pool or the |
-|                                         | link RAM takes two accesses in one cycle                      |
+|                                         | it or had it forwarded, no port of the table, the pool or the |
+|                                         | link RAM takes two accesses in one cycle, and B has a free    |
+|                                         | slot for every record that leaves C for it                    |
 +-----------------------------------------+---------------------------------------------------------------+
-| tracking pool                           | every entry is in exactly one QP list or the free list, and   |
-|                                         | each list's tail matches its row (invariant)                  |
+| tracking pool                           | every entry is in exactly one QP list, the free list or an    |
+|                                         | issue record between P and C, each list's tail matches its    |
+|                                         | row, and the free list ends at the free tail (invariant)      |
 +-----------------------------------------+---------------------------------------------------------------+
 | record order                            | ACK records complete from the head of their queue in arrival  |
-|                                         | order, and an ACK record reaches DECIDE only after every      |
-|                                         | issue record of its QP queued before it has been applied      |
+|                                         | order (but see section 5.14), a passing NAK leaves no record  |
+|                                         | in B, and an ACK record reaches DECIDE only after every issue |
+|                                         | record of its QP queued before it has been applied            |
 +-----------------------------------------+---------------------------------------------------------------+
 | recovery ownership                      | a recovery move runs only while its QP is held with no packet |
 |                                         | in flight and no other record in the pipeline, and every      |
 |                                         | HOLD_ACK taken is one that the unit waits for                 |
 +-----------------------------------------+---------------------------------------------------------------+
-| walk time                               | a walk over n entries leaves W within n + 2 cycles, or n + 3  |
-|                                         | when its first read was deferred                              |
+| walk time                               | a walk over n entries leaves W within 2n + 1 cycles with its  |
+|                                         | head read on entry, 2n + 2 when DECIDE read it, and 2n + 3    |
+|                                         | when that read was deferred, the only one that may be         |
 +-----------------------------------------+---------------------------------------------------------------+
 | tracking entries                        | no issue record waits for a free entry                        |
 +-----------------------------------------+---------------------------------------------------------------+
@@ -294,19 +321,21 @@ than the refetch after a flush, and no weighted round robin or round bookkeeping
 In the record pipeline, ACK records also cover Read responses, so there are no READ_RSP records, no implied
 sequence error and no ACK record that stays at F. The ACK window is clamped at the live PSN as in the issue
 pipeline. The replay state, retry counts, the copy rule, ``max_rd`` and the Read gate, timer expiries and the
-timer command queue, the completion writer and a full CQ are left out, so F never waits. The recovery steps
-HEAD, SEARCH, CTX and TRUNC take one cycle together, and APPLY cuts the list and writes the row at once, which
-is safe only because a recovery job runs alone. The pool has just the entries the workload can use, so the
-rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
+timer command queue, the completion writer and a full CQ are left out, so F waits only for C. The recovery
+steps HEAD, SEARCH, CTX and TRUNC take one cycle together, and APPLY cuts the list and writes the row at once,
+which is safe only because a recovery job runs alone. The pool has as many entries as there are credits, so
+the rule that lets ACK records pass an issue record waiting for an entry is never needed, and the model checks
 that it is not.
 
-The model follows the record pipeline as it was before the memory commands of the retransmit unit were
-registered. It has no read stage A, one slot in B, a walk that reads one entry per cycle with no early head
-read, and a free list that takes retired chains at its head. The read stage, the two-slot bound stage, the
-early head read and the append at the free list's tail are covered by the unit tests and assertions that
-Design review results, section 2, lists for them, and not by the model. The pick rule that stops ACK records
-while a configuration record waits holds in the model for every configuration record, a MODIFY to ERROR
-included.
+The record pipeline is the one with registered memory commands (Microarchitecture, section 4.2). A NAK does
+not walk at DECIDE, as in the retransmit unit, and its recovery job walks the entries before the NAK's PSN
+once the QP is held and the pipeline is empty. No ACK record can meet an extend at C in its DECIDE cycle after
+its head read was skipped, so the deferred DECIDE read (2n + 3) is not reached (section 5.10), and the model
+checks that no other read is deferred. The
+only configuration records are moves to ERROR, so the rule that stops issue records behind any other
+configuration record is not modelled. A recovery job or flush record gets its turn after four issue records
+(``TURN_PICKS``). The counter is modelled, but no cover point shows it reaching four at this size. RNR expiries, the row writes of a flush record and the timer's row write are left out, so the QP
+table's write port is shared only by C, F and the recovery.
 
 3.5 Hold acknowledgement bound in the RTL
 -----------------------------------------
@@ -609,6 +638,12 @@ first read. Only the first read can be deferred, because no issue record is pick
 to read, so a walk takes at most n + 3 cycles in W, and a record of another QP can follow 4 cycles after it
 instead of 3. The figures for the ACK path in the interface specification must allow for the extra cycle.
 
+The case was found in the pipeline before the memory commands were registered. In the registered pipeline the
+ACK record reads its head entry as it enters W, and that read is skipped only for an append or pop at P or an
+extend at C, none of which leaves an extend at C in the next cycle, and no issue record is picked while
+DECIDE waits to read the head. The model no longer reaches a deferred read, so the 2n + 3 cycles that the
+architecture allows for it stand as a bound that is not met (section 3.4).
+
 5.11 Records picked in the DECIDE cycle of a NAK
 ------------------------------------------------
 
@@ -628,9 +663,9 @@ the retransmit unit as a configuration record, which first takes its own hold (s
 comes through the issue record queue. If issue records stop as soon as the configuration record is at the
 head of its queue, an issue record queued ahead of the HOLD_ACK is never picked. The model found this with an
 issue record of QP 0 held back by an ACK record of QP 0 in the pipeline when software moved QP 0 to error. The
-hold was never acknowledged. The rule must apply only to configuration records that are not moves. The
-model also stops issue records while a move's QP is held and the record waits for the pipeline to empty,
-which is harmless either way, because the record is picked in the first cycle in which the pipeline is empty.
+hold was never acknowledged. The rule must apply only to configuration records that are not moves. Once its
+QP is held, a move runs as the recovery job, which lets up to four issue records pass it and then stops them
+until the pipeline has drained. The model follows that rule, and no stall or missed hold was found with it.
 
 5.13 Read error queue
 ---------------------
@@ -645,3 +680,21 @@ ready. QP 1 moved to error, and then the streamer waited to report QP 7 while th
 further hold was acknowledged and no frame left the block for 20,000 cycles. The same run with 6 failing
 QPs completed. A failed packet must therefore be reported without waiting on the hold of another QP, for
 example by a pending bit per QP in the retransmit unit in place of the queue.
+
+5.14 Completion at DECIDE behind F
+----------------------------------
+
+The architecture lets up to two ACK records complete in one cycle, one at F and one at DECIDE, and lets an ACK
+record follow one of its QP that is in W or F. The model found a younger record completing before an older
+one. QP 0 has two Sends on the wire, and QP 1 has been moved to error. The ACK queue holds an ACK of QP 0 for
+PSN 0, an ACK of QP 1 and an ACK of QP 0 for PSN 1, picked in that order, the last one while the first walks.
+The first retires its entry and passes to F, and the ACK of QP 1 enters DECIDE in the same cycle. F then waits,
+because the second ACK of QP 0 is in C, and the ACK of QP 1, which has nothing to acknowledge, is dropped and
+completes at DECIDE while the older record is still in F.
+
+The retransmit unit pops the ACK queue by count, so the slot freed is the older record's, which F still holds
+as its own copy, and no completion changes order. The head of the queue is used again only by a passing NAK
+or an implied sequence error, and neither can have an older record in F at that moment, so the early pop is
+harmless. The architecture must still say that a record dropped at DECIDE may complete before an older one
+that waits in F, and the model allows exactly that case. The walk-start rule of section 4.2.2 (a walk starts
+only when F is empty or finishes) is reached in the same run.
