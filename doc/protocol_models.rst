@@ -425,16 +425,20 @@ store port and the check-in queue were counted from the RTL.
 ==========
 
 The runs are listed in the following table. They used eight threads on a shared machine, so times vary, and
-a full run of both models took about two and a half minutes with the C compilation. Every cover point in
-both models was reached.
+a full run of both models took about two minutes with the C compilation. Every cover point in both models was
+reached.
 
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | Run                           | States       | Rules fired | Time    | Result                           |
 +===============================+==============+=============+=========+==================================+
 | message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
-| pipeline model (``make        | 719,456      | 1,936,706   | 64 s    | no error                         |
+| pipeline model (``make        | 878,309      | 2,339,684   | 92 s    | no error                         |
 | model``)                      |              |             |         |                                  |
++-------------------------------+--------------+-------------+---------+----------------------------------+
+| pipeline model with 3 ACK     | 4,340,420    | 11,904,378  | 107 s   | no error (section 5.14 allowed), |
+| records, no liveness check    |              |             |         | walk waits at DECIDE for F       |
+| (not part of ``make model``)  |              |             |         |                                  |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | pipeline model with 3 credits | 2,764,601    | 7,424,359   | 259 s   | no error, retransmit hold bound  |
 | and a 2-packet Send (not part |              |             |         | 18                               |
@@ -446,7 +450,9 @@ both models was reached.
 
 The run with three credits comes close to the five-minute limit on a shared machine, which is why
 ``make model`` runs the smaller size. It was not repeated after the register hold was extended to the end of
-the move.
+the move, nor after the record pipeline was registered. With three ACK records the liveness check proved
+fewer than a thousand states a second and would take hours, so that run checks safety and cover points only.
+It ran on two threads.
 
 To show that the checks can fail, rules of section 5 and of the architecture were taken out of the models
 again, one at a time. Each model then failed as listed in the following table.
@@ -508,13 +514,54 @@ again, one at a time. Each model then failed as listed in the following table.
 | issue records picked while a configuration record waits   | hold not acknowledged within the bound (5.12)     |
 | for its hold                                              |                                                   |
 +-----------------------------------------------------------+---------------------------------------------------+
+| C takes the row that F kept when F wrote it while the     | completion out of order or repeated               |
+| record was in A                                           |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| F waits while C holds a record of its QP                  | completion out of order or repeated               |
++-----------------------------------------------------------+---------------------------------------------------+
+| F waits while C holds an issue record                     | two QP table writes in one cycle                  |
++-----------------------------------------------------------+---------------------------------------------------+
+| no append or extend picked while A holds one              | tracking lists and free list hold every entry     |
+|                                                           | once (invariant)                                  |
++-----------------------------------------------------------+---------------------------------------------------+
+| a pop of the last entry leaves the head to the next       | free head taken from a link never written         |
+| append                                                    |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| no issue record picked while C holds an extend            | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| head read on entry skipped for an append, pop or extend   | two tracking pool accesses in one cycle           |
++-----------------------------------------------------------+---------------------------------------------------+
+| W takes no record in the cycle in which a NAK passes      | passing NAK is not at the head                    |
++-----------------------------------------------------------+---------------------------------------------------+
+| a NAK enters W only when F is empty in its DECIDE cycle   | passing NAK is not at the head                    |
++-----------------------------------------------------------+---------------------------------------------------+
+| a MODIFY to ERROR parks the ACK queue from the cycle in   | hold not acknowledged within the bound            |
+| which it is queued                                        |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| ACK record picked only while at most one other record     | no failure                                        |
+| bound for B is in A, C and B                              |                                                   |
++-----------------------------------------------------------+---------------------------------------------------+
+| issue record picked only with the walk's ports free       | no failure                                        |
++-----------------------------------------------------------+---------------------------------------------------+
+| a walk starts only when F is empty or finishes            | no failure                                        |
++-----------------------------------------------------------+---------------------------------------------------+
 
 The pipeline rows down to the issue records drained during a hold were run before the record pipeline was
-added. Two rules of the
-architecture were taken out without a failure, because the model has only two QPs. An ACK record picked while
-B is full would need a third QP, since B, W and the new record would all hold different QPs. A recovery job
-or flush record that did not wait for an empty pipeline still found it empty, because ACK records stop while
-one waits and the hold takes longer than the pipeline needs to drain.
+added, and the rows from the ACK record's wait to the configuration record's were run on the record pipeline
+before its memory commands were registered. The rows below them were run on the registered pipeline with three
+ACK records and no liveness check. Two rules of the earlier architecture were taken out without a failure,
+because the model has only two QPs. An ACK record picked while B is full would need a third QP, since B, W and
+the new record would all hold different QPs. A recovery job or flush record that did not wait for an empty
+pipeline still found it empty, because ACK records stop while one waits and the hold takes longer than the
+pipeline needs to drain.
+
+Three rules of the registered pipeline were taken out without a failure. Records in A, C and B belong to
+different QPs, so with two QPs no more than two of them are bound for B, and B never overflows. A walk over
+two entries holds both credits, so no issue record of the other QP can meet it, and a walk over one entry
+reads only its head, which yields to the pick on entry. The model keeps F's result apart from the walk's, and
+no walk reached its stop while F still waited, so the walk-start rule is not needed at this size either. All
+three need a third QP or a third credit to show their failure, and the unit tests of Design review results,
+P16 and P17, cover them.
 
 5. Findings and decisions
 =========================
