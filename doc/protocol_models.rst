@@ -297,7 +297,8 @@ The properties are listed in the following table.
 +-----------------------------------------+---------------------------------------------------------------+
 | walk time                               | a walk over n entries leaves W within 2n + 1 cycles with its  |
 |                                         | head read on entry, 2n + 2 when DECIDE read it, and 2n + 3    |
-|                                         | when that read was deferred, the only one that may be         |
+|                                         | when DECIDE's read was deferred, and no other read is         |
+|                                         | deferred                                                      |
 +-----------------------------------------+---------------------------------------------------------------+
 | tracking entries                        | no issue record waits for a free entry                        |
 +-----------------------------------------+---------------------------------------------------------------+
