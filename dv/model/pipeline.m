@@ -1031,7 +1031,7 @@ begin
 end;
 
 -- P: pick at most one record into A. The checks use the stages as they stood
--- at the start of the cycle (sa, sc, sw, sf, and B as bound_records saw it).
+-- at the start of the cycle (sa, sc, sb, sw, sf).
 procedure pick(sa: stage_t; sc: stage_t; sb: bound_t; sw: stage_t;
                sf: stage_t; quiet: boolean; head_waits: boolean; var pool_used: boolean;
                var link_read: boolean);
