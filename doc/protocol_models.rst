@@ -432,7 +432,7 @@ reached.
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | Run                           | States       | Rules fired | Time    | Result                           |
 +===============================+==============+=============+=========+==================================+
-| message model (``make model``)| 794,895      | 2,929,521   | 32 s    | no error                         |
+| message model (``make model``)| 794,895      | 2,929,521   | 24 s    | no error                         |
 +-------------------------------+--------------+-------------+---------+----------------------------------+
 | pipeline model (``make        | 878,309      | 2,339,684   | 92 s    | no error                         |
 | model``)                      |              |             |         |                                  |
