@@ -370,7 +370,10 @@ that cover them are listed in the following table.
 The ACK queue holds eight records. An ACK record leaves it when it completes, not when it is picked. It
 completes at DECIDE when it is dropped or has nothing to acknowledge, at F when its row is written, or at the
 release of the hold that it caused. Up to two records complete in one cycle (one at F and one at DECIDE). P
-reads the queue through a second pointer that runs ahead of the head.
+reads the queue through a second pointer that runs ahead of the head. The queue pops by count, so a record
+dropped at DECIDE can complete before an older record of another QP that waits in F. The order of
+completion is therefore free across QPs, and the head is taken again only after a passing NAK or an implied
+record, neither of which has an older record in a stage.
 
 A NAK whose window check passes at DECIDE stays at the head to wait for its hold. An ACK whose walk passed a
 missing Read response stays at F, to act again as an implied sequence error once its QP is held. In both

@@ -389,3 +389,12 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        same way.
      - ``unit/rtx::test_ack_behind_queued_modify``; ``tests/test_recovery::test_random_recovery`` (seeds 41
        to 43); assertion ``a_move_parks_acks``
+   * - P19
+     - The queue holds an ACK of QP 0 for PSN 0, an ACK of QP 1 with nothing to acknowledge and an ACK of
+       QP 0 for PSN 1. The first waits in F for the third, which is in C, while the second is dropped at
+       DECIDE and completes first, so records leave the ACK queue out of order.
+     - low
+     - None needed in the RTL: the queue pops by count, and its head is taken again only after a passing
+       NAK or an implied record, which has no older record in a stage. Architecture section 4.2.3 states it.
+     - Protocol models of go-back-N recovery, section 5.14 (pipeline model with three ACK records); no unit
+       test reaches it yet
