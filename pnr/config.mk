@@ -107,7 +107,12 @@ endif
 # wires by their global routes and a path repaired to 5 ps still missed by a
 # fraction of a picosecond on the extracted layout. The check itself still
 # fails only on negative slack.
-export SETUP_SLACK_MARGIN = 0
+# The segmenter's QP context request words leave a register through some ten
+# levels of logic and missed their late budget by 13 ps on the extracted
+# wires, so its setup repair keeps 25 ps in hand.
+SETUP_MARGIN_lyr_segmenter = 25
+
+export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_UNIT)),0)
 export HOLD_SLACK_MARGIN  = 20
 
 # The flow's hold repair stops at buffers for 20 % of the cells, which left

@@ -3,7 +3,8 @@
 # =============================================================================
 
 # clock, in the library's time unit (ps)
-set clk_period 1739
+set clk_period      1739
+set clk_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # port clock
@@ -14,7 +15,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # that both clocks are ideal and time alike.
 create_clock -name clk_port -period $clk_period
 
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty $clk_uncertainty [all_clocks]
 
 # The layout names the block in DESIGN_NAME. Synthesis of the whole design
 # leaves it unset.
@@ -223,5 +224,22 @@ if {$block ne "lyr_rnic_tx"} {
         set_output_delay -max [expr {$clk_period * $output_share}] -clock clk_port $outputs
       }
     }
+  }
+
+  # segmenter feed-through
+  # The segmenter's release_ready to qpc_ci_valid path is combinational. It
+  # starts at a flop of the prefetch and ends at a flop of the QP context store,
+  # and this unit's clock tree clocks neither, so the spread of its latency
+  # (about 105 ps at WC) is no skew of that path. The path is timed without the
+  # port clock's latency, from the input delay of its class to the output delay
+  # of its class, within one period less the clock uncertainty for setup and
+  # with the uncertainty as its minimum for hold, because a delay exception
+  # leaves the uncertainty out.
+  if {$block eq "lyr_segmenter"} {
+    set through_from [get_ports release_ready]
+    set through_to   [get_ports qpc_ci_valid]
+    set_max_delay [expr {$clk_period - $clk_uncertainty}] -ignore_clock_latency \
+        -from $through_from -to $through_to
+    set_min_delay $clk_uncertainty -ignore_clock_latency -from $through_from -to $through_to
   }
 }
