@@ -131,10 +131,12 @@ module lyr_ram_1p #(
   logic [ WIDTH-1:0] cmd_wdata;
 
   if (STAGED) begin : g_staged
+    // The enables load in every cycle, so they are known after the first
+    // clock edge in reset, although the wrapper has no reset of its own.
     always_ff @(posedge clk) begin
       cmd_ce <= ce;
+      cmd_we <= ce && we;
       if (ce) begin
-        cmd_we    <= we;
         cmd_addr  <= addr;
         cmd_wdata <= wdata;
       end
@@ -211,8 +213,8 @@ module lyr_ram_1p #(
         if (STAGED) begin : g_staged
           always_ff @(posedge clk) begin
             row_ce <= ce && row == ROW_W'(r);
+            row_we <= ce && row == ROW_W'(r) && we;
             if (ce && row == ROW_W'(r)) begin
-              row_we    <= we;
               row_addr  <= tile_addr;
               row_wdata <= wdata_line;
             end
