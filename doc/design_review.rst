@@ -18,7 +18,8 @@ the model's worst cases. The cases P10 to P13 come from a code review of the ret
 segmenter's front end, each with its failing case worked through the design, and P12 was also checked in
 the pipeline model. The cases P14 to P18 come from a code review of the staged memory commands of the
 retransmit unit (read stage, two-slot bound stage and early head read), each with its failing case worked
-through the design.
+through the design, and P19 from the pipeline model with three ACK records. The cases S1 to S7 come from the unit-by-unit layout, equivalence and netlist
+sign-off and from the mutant runs, each with the run that showed it.
 
 2. Findings
 ===========
@@ -398,3 +399,56 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        NAK or an implied record, which has no older record in a stage. Architecture section 4.2.3 states it.
      - Protocol models of go-back-N recovery, section 5.14 (pipeline model with three ACK records); no unit
        test reaches it yet
+   * - S1
+     - The equivalence checker ends without an answer after 40 to 70 minutes on the whole synthesized top
+       (367,590 cells) and on the routed top at the reduced size (284,377 cells), and stops at once on the
+       top's reset synchronizer under its control rule, so no netlist is proved.
+     - high
+     - Each unit is synthesized, laid out and proved alone at full size, against its own synthesis and its
+       own layout. The reduced top leaves the layout target.
+     - ``make gates-equiv`` (every unit, synthesized and routed); ``tools/gates_runs.txt``
+   * - S2
+     - The layout's hold repair stops at its buffer limit and leaves paths short of hold at BC, by 0.03 ps on
+       the reduced top and by 9.9 and 6.5 ps on the header builder and the completion writer.
+     - high
+     - Hold is repaired to a 20 ps margin and repaired again after the clock tree without the buffer limit.
+       The check still fails on any negative slack.
+     - ``make pnr``, every unit
+   * - S3
+     - Laid out alone, a unit has no neighbours, so its ports need delays that stand for them. The one
+       class of 40 % for every port fails the ready paths that cross two units in one cycle.
+     - medium
+     - Every port of a unit gets the class of its driver in the synthesized top (registered, logic, chip,
+       late, forward, return, early or gate), with its share of the cycle, as the constraint file states.
+     - ``make pnr``, every unit
+   * - S4
+     - The segmenter's path from ``release_ready`` to ``qpc_ci_valid`` runs through the unit without a
+       register, and is charged the 105 ps spread of the unit's own clock tree at WC, which clocks neither
+       end (-62.2 ps setup, -48.5 ps hold).
+     - high
+     - The feed-through is timed without clock latency between 50 and 1,689 ps, keeping the port delays of
+       its classes, and the segmenter's setup repair keeps 25 ps in hand.
+     - ``make pnr PNR_UNIT=lyr_segmenter``
+   * - S5
+     - The retransmit unit's QP context request is formed from the row register through about 25 levels of
+       logic and misses its port budget by 53 ps in the layout's synthesis estimate (16.3 ps at WC in a
+       trial layout).
+     - high
+     - The request is launched from a register, one cycle later for the read and for the write, and the ACK
+       path bound grows from 997 to 999 cycles.
+     - ``make pnr PNR_UNIT=lyr_rtx``; ``unit/rtx``; ``tests/test_recovery``, ``tests/test_contention``
+   * - S6
+     - The single-port RAM wrapper with staged commands loads its write enables only with a command, so
+       after reset from an unknown state the write enables of the tracking pool's macros stay unknown
+       until the first access, and the netlist run from an unknown state fails.
+     - medium
+     - The staged enables load in every cycle, so they are known after the first clock edge in reset.
+     - ``make pnr`` (``gates-sim``)
+   * - S7
+     - Mutant M62 sets the reset value of the walk stage's known flag. It is equivalent from reset, but eqy
+       starts its partitions from any state, and its sat strategy passed the register although the reset
+       values differ.
+     - medium
+     - A mutant row may name a SymbiYosys miter of the two copies proved from reset by k-induction, with
+       every other register asserted equal. It passes only on a PASS with exit code 0.
+     - ``make mutants`` (M62)
