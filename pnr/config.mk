@@ -112,8 +112,13 @@ endif
 # wires, so its setup repair keeps 25 ps in hand.
 SETUP_MARGIN_lyr_segmenter = 25
 
+# The retransmit unit's inputs from the QP context store and its row stage
+# ended 1.8 ps short of hold at BC on the extracted wires after a repair to
+# 20 ps, so its hold repair keeps 40 ps in hand.
+HOLD_MARGIN_lyr_rtx = 40
+
 export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_UNIT)),0)
-export HOLD_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 
 # The flow's hold repair stops at buffers for 20 % of the cells, which left
 # register paths short of hold at BC, so hold is repaired once more after the
