@@ -672,22 +672,22 @@ arrive after a replay has been sent in full. The directed test
 6.3 Results
 -----------
 
-The figures of the last full run are listed in the following table. The run was
-``python3 dv/run.py all --coverage -j 2`` followed by ``python3 dv/coverage.py``. It passed 249 unit and
-top-level tests, and the one failing test is the known issue ``tests/test_small::test_small_message_rate``,
-whose hits are not counted. No line, branch or cover point is excluded.
+The figures of the last full run are listed in the following table. The run was ``make coverage`` on the
+RTL of version 1.0, and it passed all 304 unit and top-level tests. No line, branch or cover point is
+excluded.
 
 +----------------+----------------------------+--------------+
 | Measure        | Result                     | Goal         |
 +================+============================+==============+
-| line           | 96.2% (3,924 of 4,077)     | 90%          |
+| line           | 96.5% (4,232 of 4,384)     | 90%          |
 +----------------+----------------------------+--------------+
-| branch         | 95.9% (4,739 of 4,942)     | 90%          |
+| branch         | 96.4% (5,127 of 5,318)     | 90%          |
 +----------------+----------------------------+--------------+
 | cover points   | 112 of 112 hit             | every point  |
 +----------------+----------------------------+--------------+
 
-Fourteen points are hit by one test each, so a change to that test can lose them: ``wire.ackreq_interval``,
+When last counted, on an earlier RTL, fourteen points were hit by one test each, so a change to that test
+can lose them: ``wire.ackreq_interval``,
 ``wqe.sge_list_short``, ``doorbell.queue_full``, ``credit.exhausted``, ``nak.sequence_copy``,
 ``nak.rnr_unlimited``, ``nak.implied_by_read_response``, ``nak.implied_by_nak``, ``replay.clamp``,
 ``replay.ignore``, ``cqe.retry_exceeded_nak``, ``cqe.rnr_retry_exceeded``, ``qp.modify_reset`` and
