@@ -103,10 +103,10 @@ module lyr_rtx_errors
     end else begin
       drop_valid     <= discard_valid;
       drop_group_hot <= (NUM_QP / 32)'(discard_valid) << discard_qpn[QPN_W-1:5];
-      if (discard_valid) drop_low_hot <= 32'(1) << discard_qpn[4:0];
       if (discard_valid) begin
-        drop_qpn <= discard_qpn;
-        drop_hit <= pending[discard_qpn] && !(err_pop && pick_qpn == discard_qpn)
+        drop_low_hot <= 32'(1) << discard_qpn[4:0];
+        drop_qpn     <= discard_qpn;
+        drop_hit     <= pending[discard_qpn] && !(err_pop && pick_qpn == discard_qpn)
             && !(drop_now && drop_qpn == discard_qpn) || in_new && in_err.qpn == discard_qpn;
       end
     end

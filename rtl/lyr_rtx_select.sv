@@ -563,25 +563,12 @@ module lyr_rtx_select
   // Issue records picked while a job that runs alone waits for its turn,
   // counted since the last such job was taken.
   int unsigned passed_picks;
-  int unsigned job_wait_cycles;
-  int unsigned job_wait_longest;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      passed_picks     <= 0;
-      job_wait_cycles  <= 0;
-      job_wait_longest <= 0;
-    end else begin
-      if (take_rec || take_fire || take_flush) passed_picks <= 0;
-      else if ((rec_wait || fire_wait || flush_wait) && (take_other || take_entry))
-        passed_picks <= passed_picks + 1;
-
-      // a held job stays waiting until its release, with the pick stage shut
-      if (!(rec_wait || fire_wait || flush_wait) || take_rec || take_fire || take_flush)
-        job_wait_cycles <= 0;
-      else if (pick || job_wait_cycles != 0) job_wait_cycles <= job_wait_cycles + 1;
-      if (job_wait_cycles > job_wait_longest) job_wait_longest <= job_wait_cycles;
-    end
+    if (!rst_n) passed_picks <= 0;
+    else if (take_rec || take_fire || take_flush) passed_picks <= 0;
+    else if ((rec_wait || fire_wait || flush_wait) && (take_other || take_entry))
+      passed_picks <= passed_picks + 1;
   end
 
   a_job_turn :
