@@ -361,7 +361,17 @@ package lyr_pkg;
     QPC_CHECKIN  = 2'd3
   } qpc_op_e;
 
+  // Fields that a write replaces. The others keep their stored value, so a
+  // recovery and a QP command that meet on one QP cannot undo each other.
+  typedef enum logic [1:0] {
+    QPC_PART_ALL   = 2'd0,         // whole word
+    QPC_PART_SEND  = 2'd1,         // send state
+    QPC_PART_STATE = 2'd2,         // QP state
+    QPC_PART_BOTH  = 2'd3          // send state and QP state
+  } qpc_part_e;
+
   typedef struct packed {
+    qpc_part_e         part;       // write only
     qpc_op_e           op;
     logic [QPN_W-1:0]  qpn;
     logic [QPC_W-1:0]  wdata;      // full word on write, send state in the top bits on check-in
