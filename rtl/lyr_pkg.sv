@@ -361,13 +361,15 @@ package lyr_pkg;
     QPC_CHECKIN  = 2'd3
   } qpc_op_e;
 
-  // Fields that a write replaces. The others keep their stored value, so a
-  // recovery and a QP command that meet on one QP cannot undo each other.
+  // Halves of the context word that a write replaces, one RAM lane each. The
+  // other half keeps its stored value, so a rewind and a QP command that meet
+  // on one QP cannot undo each other. Every other field of a half is static
+  // between context WRITE commands.
   typedef enum logic [1:0] {
     QPC_PART_ALL   = 2'd0,         // whole word
-    QPC_PART_SEND  = 2'd1,         // send state
-    QPC_PART_STATE = 2'd2,         // QP state
-    QPC_PART_BOTH  = 2'd3          // send state and QP state
+    QPC_PART_SEND  = 2'd1,         // upper half, bits 511:256, with the send state
+    QPC_PART_STATE = 2'd2,         // lower half, bits 255:0, with the QP state
+    QPC_PART_BOTH  = 2'd3          // both halves
   } qpc_part_e;
 
   typedef struct packed {
