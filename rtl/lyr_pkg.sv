@@ -368,8 +368,7 @@ package lyr_pkg;
   typedef enum logic [1:0] {
     QPC_PART_ALL   = 2'd0,         // whole word
     QPC_PART_SEND  = 2'd1,         // upper half, bits 511:256, with the send state
-    QPC_PART_STATE = 2'd2,         // lower half, bits 255:0, with the QP state
-    QPC_PART_BOTH  = 2'd3          // both halves
+    QPC_PART_STATE = 2'd2          // lower half, bits 255:0, with the QP state
   } qpc_part_e;
 
   typedef struct packed {
