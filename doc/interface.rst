@@ -132,7 +132,8 @@ following table. The remaining 32 bytes of the first slot and all 64 bytes of ea
 +========+======+===============+==================================================================+
 | 0      | 1    | opcode        | 0 Send, 1 RDMA Write, 2 RDMA Read; other values are sent as Send |
 +--------+------+---------------+------------------------------------------------------------------+
-| 1      | 1    | flags         | bit 0 INLINE, bit 1 SOLICITED; other bits ignored                |
+| 1      | 1    | flags         | bit 0 INLINE, bit 1 SOLICITED; other bits ignored. INLINE is     |
+|        |      |               | ignored on a Read                                                |
 +--------+------+---------------+------------------------------------------------------------------+
 | 2      | 1    | slot_count    | 1 to 4 (0 is taken as 1, above 4 as 4)                           |
 +--------+------+---------------+------------------------------------------------------------------+
@@ -172,7 +173,7 @@ with the fields in the following table. Bytes not listed are written as zero.
 +--------+------+----------+-----------------------------------------------------------------------+
 | 2      | 2    | qpn      | local QP number                                                       |
 +--------+------+----------+-----------------------------------------------------------------------+
-| 4      | 1    | opcode   | WQE opcode (0, 1 or 2)                                                |
+| 4      | 1    | opcode   | WQE opcode (0, 1 or 2), values above 2 are written as 0               |
 +--------+------+----------+-----------------------------------------------------------------------+
 | 5      | 1    | status   | completion status, table below                                        |
 +--------+------+----------+-----------------------------------------------------------------------+
@@ -220,7 +221,8 @@ no acknowledgement record is processed and, once the issue record queue fills, n
 The APB port decodes byte addresses of 32-bit registers. Every access takes one wait state, so ``pready`` is
 asserted in the second cycle of the access phase. A DOORBELL write can wait longer (section 5.1). ``pstrb`` and
 ``pprot`` are ignored, so every write writes the whole register, and ``paddr[1:0]`` is ignored. Addresses from
-0x0000 to 0x13FF that the map does not name read as zero and ignore writes. An access at 0x1400 or above
+0x0000 to 0x13FF that the map does not name read as zero and ignore writes, and write-only registers read
+as zero. An access at 0x1400 or above
 completes with ``pslverr`` and has no effect. A write to a read-only register or field has no effect. The
 registers are listed in the following table.
 
@@ -271,7 +273,8 @@ registers are listed in the following table.
 | 0x0100 to       | CNT_*            | RO     | 0         | event counters (section 5.6)                 |
 | 0x013C          |                  |        |           |                                              |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
-| 0x1000 + 32n    | CQn_BASE_LO      | RW     | 0         | CQ n base [31:0], n from 0 to 31             |
+| 0x1000 + 32n    | CQn_BASE_LO      | RW     | 0         | CQ n base [31:5], bits [4:0] read as zero, n |
+|                 |                  |        |           | from 0 to 31                                 |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
 | 0x1004 + 32n    | CQn_BASE_HI      | RW     | 0         | CQ n base [63:32]                            |
 +-----------------+------------------+--------+-----------+----------------------------------------------+
@@ -322,7 +325,8 @@ A command holds the QP: the scheduler stops granting it and the command waits un
 have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is written, and a READ overwrites
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
-A QP sends only in RTS.
+A QP sends only in RTS. As in the InfiniBand state diagram, a QP leaves ERROR only through RESET or a WRITE,
+so software must not MODIFY a QP in ERROR to INIT, RTR or RTS.
 
 A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
 the command, and the QP stays held until then. The retransmit unit applies the command at the following
@@ -479,7 +483,8 @@ listed in the following table.
 +-----------+------+-----------------+----------------------------------------------------------------+
 | Bits      | Size | Field           | Meaning                                                        |
 +===========+======+=================+================================================================+
-| 2:0       | 3    | state           | 0 RESET, 1 INIT, 2 RTR, 3 RTS, 6 ERROR                         |
+| 2:0       | 3    | state           | 0 RESET, 1 INIT, 2 RTR, 3 RTS, 6 ERROR. Software must not      |
+|           |      |                 | write 4, 5 or 7, by a WRITE or a MODIFY                        |
 +-----------+------+-----------------+----------------------------------------------------------------+
 | 5:3       | 3    | pmtu            | 1 = 256, 2 = 512, 3 = 1024, 4 = 2048, 5 = 4096 bytes           |
 +-----------+------+-----------------+----------------------------------------------------------------+
@@ -1049,12 +1054,13 @@ its check (about 4 cycles), its hold acknowledgement, about 35 cycles of recover
 the QP context read and write and the prefetch flush. While a completion waits for a full CQ, no record in
 the ACK queue starts and no hold for a NAK starts, so the ACK path stops until software frees an entry.
 
-An ACK or READ_RSP record waits at the record port for at most 999 cycles, whatever the traffic. The count
-leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
+Between two releases of a hold of the retransmit unit, an ACK or READ_RSP record waits at the record port
+for at most 999 counted cycles, whatever the traffic. A release starts the count again, because the recovery
+of another QP can come first, so recoveries of other QPs that follow one another can hold a record at the
+port for longer. The count leaves out cycles in which the segmenter's outputs or the completion path are stalled, a completion is
 offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
 offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
-error (three cycles for each entry ahead of that WQE). A release of a hold of the retransmit unit starts the
-count again, because the recovery of another QP can come first. The top level asserts the bound, and the
+error (three cycles for each entry ahead of that WQE). The top level asserts the bound, and the
 retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
 the top-level tests is 31 cycles, and the longest wait of a job at the pick stage is 22 cycles.
 
@@ -1134,6 +1140,12 @@ The following table states the outcome wherever two requests can meet on one QP,
 +-----------------------------------------------+---------------------------------------------------+
 | issue record and ACK record of one QP         | every issue record already sent is applied before |
 |                                               | the next ACK record                               |
++-----------------------------------------------+---------------------------------------------------+
+| ACK or READ_RSP record and a MODIFY of its QP | a record accepted before the QP_CMD write or      |
+|                                               | while the command is busy may act before the      |
+|                                               | move, and its WQEs then complete with SUCCESS,    |
+|                                               | also under a MODIFY to RESET; a record accepted   |
+|                                               | after busy clears finds the new state             |
 +-----------------------------------------------+---------------------------------------------------+
 | completions of different QPs                  | order free                                        |
 +-----------------------------------------------+---------------------------------------------------+
@@ -1232,11 +1244,19 @@ and the make target that measured each one.
 |                      |                              | read latency 1 us with reordering             |
 +----------------------+------------------------------+-----------------------------------------------+
 | inline Send latency  | first byte accepted by the   | 64-byte inline Send, WQE already in the       |
-|                      | MAC within 40 cycles of the  | buffer, MAC ready                             |
-|                      | grant                        |                                               |
+|                      | MAC within 40 cycles of the  | buffer, MAC ready. No port shows the grant.   |
+|                      | grant                        | With no other QP ready, the grant comes 4     |
+|                      |                              | cycles after the clock edge that completes    |
+|                      |                              | the APB write setting CTRL.ENABLE (``pready`` |
+|                      |                              | high), so the first byte is accepted within   |
+|                      |                              | 44 cycles of that edge                        |
 +----------------------+------------------------------+-----------------------------------------------+
 | QP context accesses  | at most 2 per packet         | CNT_QPC_ACCESS from the end of QP setup, in   |
-|                      |                              | every top-level traffic test                  |
+|                      |                              | every top-level traffic test. Each rewind,    |
+|                      |                              | error or reset move and QP command adds at    |
+|                      |                              | most 2 accesses and is not a packet, and a    |
+|                      |                              | packet dropped after a payload read error     |
+|                      |                              | counts as a packet                            |
 +----------------------+------------------------------+-----------------------------------------------+
 | idle                 | every RAM enable and unit    | all QPs idle after traffic                    |
 |                      | clock enable low within 16   |                                               |
