@@ -152,6 +152,7 @@ module lyr_rtx_mem
   // ===========================================================================
 
   logic tail_link;
+  logic head_read;
   logic pop_landing;
   logic pop_last;
   logic last_a;
@@ -161,6 +162,7 @@ module lyr_rtx_mem
 
   assign pop_read  = (take_append || take_extend) && free_len != '0;
   assign tail_link = c_entry && !list_was_empty;
+  assign head_read = state == ST_HEAD && !row_q.empty;
 
   always_comb begin
     row_re    = take_row;
@@ -219,8 +221,8 @@ module lyr_rtx_mem
       link_raddr = search_addr;
     end
 
-    // head entry of a recovery
-    if (state == ST_HEAD) begin
+    // head entry of a recovery, none for an empty list
+    if (head_read) begin
       pool_ce    = 1'b1;
       pool_addr  = row_q.head;
       link_re    = 1'b1;
@@ -369,6 +371,11 @@ module lyr_rtx_mem
       {tail_link, state == ST_TRUNC && chain_any, finish_go && retired_any}
   ))
   else $error("lyr_rtx_mem: two link writes in one cycle");
+
+  a_empty_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_HEAD && row_q.empty |-> !pool_ce && !link_re)
+  else $error("lyr_rtx_mem: head entry of QP %0d read from an empty list", row_key);
 
   logic pop_a;
 

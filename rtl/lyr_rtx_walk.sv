@@ -281,8 +281,10 @@ module lyr_rtx_walk
         retired_any <= 1'b1;
         retired_cnt <= retired_cnt + 1'b1;
         if (entry_read && !spent) read_freed <= 1'b1;
+        // The tail's link word is never written, so a list that empties keeps
+        // its retired tail as the head, which no step reads while it is empty.
         chain_last <= w2.ptr;
-        new_head   <= w2.next;
+        new_head   <= w2.tail ? w2.ptr : w2.next;
         new_empty  <= w2.tail;
       end
     end
@@ -320,6 +322,11 @@ module lyr_rtx_walk
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(next_ready && pend_valid))
   else $error("lyr_rtx_walk: two next pointers at once");
+
+  a_head_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w2_valid && retire_here && w2.tail |=> new_head == chain_last && new_empty)
+  else $error("lyr_rtx_walk: emptied list took its head from the tail's link word");
 
   a_tail_stops :
   assert property (@(posedge clk) disable iff (!rst_n) w2_valid && w2.tail |-> stop)
