@@ -68,7 +68,8 @@ module lyr_rtx_recover
   // After the retirement walk the list head holds the rewind PSN, which is the
   // oldest unacknowledged one. The head stays if the rewind lands inside its
   // message, and everything behind it goes back to the free list at once. An
-  // error or reset move gives the whole list back.
+  // error or reset move gives the whole list back. An empty list has no head
+  // entry, because the head step reads nothing for it.
   typedef struct packed {
     logic              keep;
     logic              chain_any;
@@ -183,7 +184,7 @@ module lyr_rtx_recover
 
   always_comb begin
     rewind_next             = '0;
-    rewind_next.keep        = !is_move && head_ofs != '0;
+    rewind_next.keep        = !is_move && !row_q.empty && head_ofs != '0;
     rewind_next.chain_any   = !row_q.empty && (!rewind_next.keep || row_q.head != row_q.tail);
     rewind_next.chain_start = rewind_next.keep ? head_next : row_q.head;
     rewind_next.chain_count = rewind_next.keep ? row_q.count - 1'b1 : row_q.count;
@@ -215,13 +216,17 @@ module lyr_rtx_recover
     end
   end
 
+  // With nothing tracked the rewind PSN is the live PSN, so the send state
+  // stays at the live position.
   always_comb begin
-    ctx_rewound              = ctx_word;
-    ctx_rewound.send.psn     = row_q.una;
-    ctx_rewound.send.wqe_idx = head_entry.head.wqe_idx;
-    ctx_rewound.send.msg_ofs = rewind.msg_ofs;
-    ctx_rewound.send.sge_idx = '0;
-    ctx_rewound.send.sge_ofs = rewind.msg_ofs;
+    ctx_rewound = ctx_word;
+    if (!row_q.empty) begin
+      ctx_rewound.send.psn     = row_q.una;
+      ctx_rewound.send.wqe_idx = head_entry.head.wqe_idx;
+      ctx_rewound.send.msg_ofs = rewind.msg_ofs;
+      ctx_rewound.send.sge_idx = '0;
+      ctx_rewound.send.sge_ofs = rewind.msg_ofs;
+    end
     if (replay_write) begin
       ctx_rewound.send.replay  = 1'b1;
       ctx_rewound.send.horizon = horizon_write;
@@ -239,7 +244,8 @@ module lyr_rtx_recover
   // ===========================================================================
 
   // A reset move writes no context, because the registers already wrote the
-  // new state and nothing else changes.
+  // new state and nothing else changes. A rewind writes the send half alone,
+  // so a QP state written meanwhile by the registers is kept.
   assign qpc_skip = move_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,6 +278,7 @@ module lyr_rtx_recover
     if (step_apply && !apply_qpc_done && !qpc_skip) begin
       qpc_next_valid = !qpc_req_valid;
       qpc_next.op    = QPC_WRITE;
+      qpc_next.part  = move_error ? QPC_PART_ALL : QPC_PART_SEND;
       qpc_next.wdata = move_error ? ctx_error : ctx_rewound;
     end
   end
@@ -316,8 +323,22 @@ module lyr_rtx_recover
 
   a_rewind_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_trunc && !is_move |-> row_q.count != '0 && !row_q.empty)
-  else $error("lyr_rtx_recover: rewind of an empty list");
+      step_trunc && !is_move |-> (row_q.count == '0) == row_q.empty)
+  else $error("lyr_rtx_recover: rewind of a list whose count disagrees with its empty flag");
+
+  a_empty_rewind_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_trunc && !is_move && row_q.empty |-> live_psn == row_q.una)
+  else $error("lyr_rtx_recover: QP %0d rewinds an empty list off the live PSN", row_key);
+
+  logic lower_kept;
+  assign lower_kept = qpc_req.wdata[QPC_W/2-1:0] == ctx_word[QPC_W/2-1:0];
+
+  a_send_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qpc_req_valid && qpc_req.op == QPC_WRITE
+          |-> qpc_req.part == QPC_PART_ALL || qpc_req.part == QPC_PART_SEND && lower_kept)
+  else $error("lyr_rtx_recover: QP %0d send state write changes the lower half", row_key);
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) qpc_rsp_valid |-> step_ctx && ctx_sent)
