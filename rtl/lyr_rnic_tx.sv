@@ -299,8 +299,11 @@ module lyr_rnic_tx
   assign unit_hold[CG_REC] = ev_rec_drop;
 
   // Unit clocks run while the block is in reset, so that every flop and check
-  // sees the reset on a clock edge.
-  assign unit_clk_en = unit_active | unit_wake | unit_hold | {CG_UNITS{~rst_n_sync}};
+  // sees the reset on a clock edge, and in the first cycle after the release.
+  // The gate latches its enable in the low phase after the releasing edge, so
+  // the term follows run rather than the reset, which would give an idle unit
+  // no edge to load the readies and run flags that leave their reset values.
+  assign unit_clk_en = unit_active | unit_wake | unit_hold | {CG_UNITS{~run}};
 
   for (genvar unit = 0; unit < CG_UNITS; unit++) begin : g_cg
     lyr_clock_gate u_cg (
