@@ -116,6 +116,7 @@ module lyr_rnic_tx
   logic [QPN_W-1:0]           block_qpn;
   logic                       block_set;
   logic                       block_read;
+  logic [CFG.num_qp-1:0]      rtx_blocked;
 
   logic                       fetch_need_valid;
   logic [QPN_W-1:0]           fetch_need_qpn;
@@ -408,6 +409,7 @@ module lyr_rnic_tx
       .block_qpn          (block_qpn),
       .block_set          (block_set),
       .block_read         (block_read),
+      .rtx_blocked        (rtx_blocked),
       .read_gate_valid    (read_gate_valid),
       .read_gate_qpn      (read_gate_qpn),
       .credit_ret_valid   (credit_ret_valid),
@@ -440,6 +442,7 @@ module lyr_rnic_tx
       .fetch_req_valid (fetch_req_valid),
       .fetch_req       (fetch_req),
       .fetch_req_ready (fetch_req_ready),
+      .rtx_blocked     (rtx_blocked),
       .work_upd_valid  (work_upd_valid),
       .work_upd        (work_upd),
       .ar_valid        (wqe_ar_valid),

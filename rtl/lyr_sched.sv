@@ -58,6 +58,9 @@ module lyr_sched
     input logic             block_set,
     input logic             block_read,
 
+    // recovery blocks, to prefetch
+    output logic [CFG.num_qp-1:0] rtx_blocked,
+
     // Read limit gate, from the segmenter
     input logic             read_gate_valid,
     input logic [QPN_W-1:0] read_gate_qpn,
@@ -456,6 +459,12 @@ module lyr_sched
     fetch_req.qpn = fetch_pick_qpn;
   end
 
+  // The prefetch unit fetches nothing for a QP blocked here outside flush mode,
+  // so the fetch request of a QP in an RNR wait is used up without effect. The
+  // block clear asks for a fetch again, and the QP then refetches from its
+  // rewound ring index, doorbells rung during the wait included.
+  assign rtx_blocked = blocked_rtx;
+
   // ===========================================================================
   // Bitmap updates
   // ===========================================================================
@@ -497,6 +506,7 @@ module lyr_sched
 
       if (fetch_fire) fetch_needed[fetch_pick_qpn] <= 1'b0;
       if (fetch_need_valid) fetch_needed[fetch_need_qpn] <= 1'b1;
+      if (block_valid && !block_read && !block_set) fetch_needed[block_qpn] <= 1'b1;
 
       if (ack_push) ack_pending[HOLD_RTX][ack_qpn] <= 1'b0;
       if (ack_regs_due) ack_pending[HOLD_REGS][ack_qpn] <= 1'b0;
@@ -611,6 +621,10 @@ module lyr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
                    lookup_valid && wrr_we |-> lookup_qpn != wrr_waddr)
   else $error("lyr_sched: weight read and write of one QP in one cycle");
+  a_unblock_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   block_valid && !block_read && !block_set |=> fetch_needed[$past(block_qpn)])
+  else $error("lyr_sched: block clear without a fetch request");
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active |-> !grant_packet && !lookup_valid && !wrr_we)

@@ -37,6 +37,7 @@ module lyr_wqe_prefetch
     input  logic                  fetch_req_valid,
     input  fetch_req_t            fetch_req,
     output logic                  fetch_req_ready,
+    input  logic [CFG.num_qp-1:0] rtx_blocked,
     output logic                  work_upd_valid,
     output work_upd_t             work_upd,
 
@@ -353,6 +354,16 @@ module lyr_wqe_prefetch
   logic [READY_W-1:0]     ready_count;
   logic [SL_W-1:0]        ready_slot          [WQE_MAX];
 
+  // The retransmit unit blocks a QP for its RNR wait before it sends the
+  // rewind flush, so a fetch that finds the bit clear here is ahead of the
+  // flush in the pipeline, and the flush discards what it fetched.
+  logic s2_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s2_blocked <= 1'b0;
+    else s2_blocked <= rtx_blocked[s1_qpn];
+  end
+
   // ===========================================================================
   // Stage 2: decide
   // ===========================================================================
@@ -364,6 +375,7 @@ module lyr_wqe_prefetch
       .rst_n              (rst_n),
       .s2_valid           (s2_valid),
       .s2_fetch           (s2_op.kind == OP_FETCH),
+      .s2_blocked         (s2_blocked),
       .s2_db              (s2_op.kind == OP_DB),
       .s2_cfg             (s2_drop),
       .s2_rel             (s2_rel),

@@ -21,6 +21,7 @@ module lyr_wqe_prefetch_decide
     // operation in stage 2
     input logic              s2_valid,
     input logic              s2_fetch,
+    input logic              s2_blocked,
     input logic              s2_db,
     input logic              s2_cfg,
     input logic              s2_rel,
@@ -163,7 +164,9 @@ module lyr_wqe_prefetch_decide
     min3 = (a < b) ? a : b;
   endfunction
 
-  assign avail      = ring.pi - ring.fi;
+  // A QP blocked for recovery fetches nothing until the block clears, except in flush mode, where
+  // its WQEs must still become flush records.
+  assign avail      = (s2_blocked && !ring.drain) ? '0 : ring.pi - ring.fi;
 
   // the ring end is also a 256-byte boundary, as ring sizes are multiples of four slots
   assign bound_lim  = 3'(WQE_MAX) - {1'b0, ring.fi[1:0]};
@@ -428,6 +431,11 @@ module lyr_wqe_prefetch_decide
   a_fetch_none :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> fetch_none == (fetch_n == '0))
   else $error("lyr_wqe_prefetch_decide: empty fetch misjudged");
+  a_blocked_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_fetch && s2_blocked && !ring.drain |=> s3_n == '0 && !s3_ram_write && !s3_more
+      && !s3_wait_cap && !s3_wait_free && !s3_starve)
+  else $error("lyr_wqe_prefetch_decide: fetch or wait for a QP blocked outside flush mode");
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> $onehot0(
       {s2_fetch, s2_db, s2_cfg, s2_rel}

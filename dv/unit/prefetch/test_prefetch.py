@@ -196,6 +196,7 @@ class Harness:
         self.has_work = set()
         self.busy = set()
         self.blocked = set()
+        self.rtx_mask = 0
         self.grant_order = deque()
         self.grant_set = set()
         self.work_updates = []
@@ -268,6 +269,16 @@ class Harness:
         if ring_doorbell:
             self.ring_doorbell(qpn)
 
+    def set_rtx_block(self, qpn, blocked):
+        """Block or unblock a QP as the retransmit unit does; a clear asks for a fetch, as the scheduler does."""
+        if blocked:
+            self.rtx_mask |= 1 << qpn
+            return
+        self.rtx_mask &= ~(1 << qpn)
+        if qpn not in self.fetch_needed_set and qpn != self.fetch_current:
+            self.fetch_needed.append(qpn)
+            self.fetch_needed_set.add(qpn)
+
     def ring_doorbell(self, qpn):
         ring = self.rings[qpn]
         self.doorbells.append((qpn, ring.pi))
@@ -325,6 +336,8 @@ class Harness:
             dut.flush.value = pack_flush(qpn, index, mode)
 
         dut.flush_rec_ready.value = int(not self.rec_hold and rng.random() < self.rec_ready_rate)
+
+        dut.rtx_blocked.value = self.rtx_mask
 
         dut.ar_ready.value = int(rng.random() < self.ar_ready_rate)
         self.drive_r()
@@ -662,6 +675,7 @@ async def start(dut, seed, **settings):
     ):
         getattr(dut, name).value = 0
     dut.flush.value = 0
+    dut.rtx_blocked.value = 0
     dut.db.value = 0
     dut.ring_cfg.value = 0
     dut.fetch_req.value = 0
@@ -1296,6 +1310,63 @@ async def test_refetch_races_doorbells(dut):
     check(ring.streams == streamed, "QP streamed in flush mode")
     check(rewinds >= 5, f"only {rewinds} rewinds")
     check(((ring.pi - 0xFFF1) & IDX_MASK) > 0x0F, "the 16-bit index did not wrap")
+    await h.check_idle()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_rnr_wait_fetches_nothing(dut):
+    """A QP blocked for an RNR wait holds no slots and fetches nothing until the block clears, then refetches
+    from the rewound index with the doorbells rung meanwhile; an error flush in the wait still flushes."""
+    h = await start(dut, 1919, latency=(5, 30), check_reserve=False)
+    ring = h.add_ring(770, 6, 0xFFF8)
+    other = h.add_ring(771, 6, 0x100)
+    await h.run_until(lambda: not h.ring_cfgs, 100, "ring configuration")
+    h.post(770, [4, 4, 4, 4, 4, 4])
+    await h.run_until(lambda: ring.streams >= 1, 4000, "first WQE")
+
+    # the RNR NAK blocks the QP, then rewinds it to its oldest posted WQE
+    h.blocked.add(770)
+    h.set_rtx_block(770, True)
+    await h.run_until(lambda: 770 not in h.busy and all(q != 770 for _, q in h.releases) and 770 not in h.streaming,
+                      4000, "QP idle")
+    streamed = ring.streams
+    rewind = ring.posted[0].index
+    waiting = len(ring.posted)
+    h.flush(770, rewind, list(ring.posted))
+    await h.run_until(lambda: h.flush_request is None, 400, "rewind")
+    fetches = len(h.ar_log)
+
+    # a doorbell in the wait, while another QP takes the whole buffer
+    h.post(770, [2, 2])
+    h.post(771, [4] * 12)
+    await h.run_until(lambda: other.streams >= 12 and not h.releases, 40000, "other QP")
+    for _ in range(300):
+        await h.step()
+    check(all(entry[1] != 770 for entry in h.ar_log[fetches:]), "QP fetched WQEs in its RNR wait")
+    check(int(dut.u_slots.free_count.value) == SLOTS,
+          f"{SLOTS - int(dut.u_slots.free_count.value)} slots held in the RNR wait")
+
+    # the delay ends
+    h.set_rtx_block(770, False)
+    h.blocked.discard(770)
+    await h.run_until(lambda: any(entry[1] == 770 for entry in h.ar_log[fetches:]), 400, "refetch after the wait")
+    first = next(entry for entry in h.ar_log[fetches:] if entry[1] == 770)
+    check(first[2] == ring.addr + (rewind % ring.size) * SLOT_BYTES, "refetch does not start at the rewound WQE")
+    await h.drain()
+    check(ring.streams == streamed + waiting + 2, f"QP 770 streamed {ring.streams} WQEs")
+
+    # an error move in an RNR wait still turns every WQE into a flush record
+    h.post(770, [3, 3, 3])
+    await h.run_until(lambda: ring.streams > streamed + waiting + 2, 4000, "WQE before the error")
+    h.blocked.add(770)
+    h.set_rtx_block(770, True)
+    await h.run_until(lambda: 770 not in h.busy and all(q != 770 for _, q in h.releases) and 770 not in h.streaming,
+                      4000, "QP idle")
+    h.flush(770, ring.posted[0].index if ring.posted else ring.pi, list(ring.posted), FLUSH_ERROR)
+    await h.run_until(lambda: h.flush_request is None, 400, "error flush")
+    h.post(770, [1, 2])
+    await h.drain()
+    check(ring.records >= 2, f"only {ring.records} flush records in the RNR wait")
     await h.check_idle()
 
 

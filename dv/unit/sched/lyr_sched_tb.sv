@@ -48,7 +48,8 @@ module lyr_sched_tb
     input logic             block_valid,
     input logic [QPN_W-1:0] block_qpn,
     input logic             block_set,
-    input logic             block_read,
+    input  logic                     block_read,
+    output logic [LYR_CFG.num_qp-1:0] rtx_blocked,
 
     input logic             read_gate_valid,
     input logic [QPN_W-1:0] read_gate_qpn,
@@ -125,6 +126,7 @@ module lyr_sched_tb
       .block_qpn          (block_qpn),
       .block_set          (block_set),
       .block_read         (block_read),
+      .rtx_blocked        (rtx_blocked),
       .read_gate_valid    (read_gate_valid),
       .read_gate_qpn      (read_gate_qpn),
       .credit_ret_valid   (credit_ret_valid),

@@ -132,6 +132,7 @@ class QpState:
         self.hold = {RTX: None, REGS: None}  # None, "waiting" or "acked"
         self.hold_slip = {RTX: 0, REGS: 0}
         self.fetches_wanted = 0
+        self.refetch_cycle = None  # cycle of a retransmit block clear, which asks for a fetch
 
 
 class SchedEnv:
@@ -343,6 +344,8 @@ class SchedEnv:
                 qp.gated = False
             else:
                 qp.blocked_rtx = bool(values["set"])
+                if not values["set"]:
+                    qp.refetch_cycle = cycle
             if not was_blocked:
                 qp.block_slip = 0
 
@@ -379,10 +382,16 @@ class SchedEnv:
             qpn = int(dut.fetch_req_qpn.value)
             self.fetches.append((cycle, qpn))
             qp = self.qps[qpn]
-            assert qp.fetches_wanted > 0, f"fetch request for QP {qpn}, which needs none"
-            qp.fetches_wanted -= 1
+
+            # a block clear in this very cycle sets the need again, so it asks for one more request
+            refetch = qp.refetch_cycle is not None and qp.refetch_cycle < cycle
+            if refetch:
+                qp.refetch_cycle = None
+            assert qp.fetches_wanted > 0 or refetch, f"fetch request for QP {qpn}, which needs none"
             if qp.fetches_wanted:
-                self.fetch_need.push(cycle + self.fetch_delay(qpn), qpn=qpn)
+                qp.fetches_wanted -= 1
+                if qp.fetches_wanted:
+                    self.fetch_need.push(cycle + self.fetch_delay(qpn), qpn=qpn)
 
         if int(dut.cred_rsp_valid.value):
             self.credit_answered(cycle, int(dut.cred_got.value))
@@ -757,6 +766,43 @@ async def test_fetch_fairness(dut):
     env.fetch_ready = lambda cycle: True
     await env.cycles(20)
     assert env.fetches[-1][1] == qpn and len(env.fetches) == checked + 1, "needs of one QP did not coalesce"
+    await env.until(lambda: not int(dut.active.value), 20, "idle after fetches")
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_unblock_refetch(dut):
+    """Retransmit blocks reach the prefetch unit, fetches of blocked QPs still leave, and a block clear asks for
+    a fetch of its QP."""
+    env = await make_env(dut, 23)
+    qpns = spread_qpns(env.rng, 6)
+    for position, qpn in enumerate(qpns):
+        env.set_block(qpn, True, at=env.cycle + position)
+    await env.cycles(len(qpns) + 4)
+    assert int(dut.rtx_blocked.value) == sum(1 << qpn for qpn in qpns), "block bitmap not passed on"
+    assert not env.fetches, "fetch request without a need"
+
+    # the prefetch unit, not the picker, holds back the fetches of a blocked QP
+    env.want_fetches(qpns[0], 1)
+    await env.until(lambda: len(env.fetches) == 1, 20, "fetch request of a blocked QP")
+
+    # each clear asks for one fetch
+    for position, qpn in enumerate(qpns):
+        env.set_block(qpn, False, at=env.cycle + position)
+    await env.until(lambda: len(env.fetches) == 1 + len(qpns), 200, "fetch requests after the clears")
+    assert sorted(qpn for _, qpn in env.fetches[1:]) == qpns, f"fetches {env.fetches}"
+    assert int(dut.rtx_blocked.value) == 0, "block bitmap not cleared"
+
+    # a clear coalesces with a waiting need, and a Read gate clear asks for nothing
+    env.fetch_ready = lambda cycle: False
+    qpn = qpns[1]
+    env.want_fetches(qpn, 1)
+    env.set_block(qpn, False, at=env.cycle + 2)
+    env.gate(qpns[2])
+    env.clear_gate(qpns[2], at=env.cycle + 3)
+    await env.cycles(20)
+    env.fetch_ready = lambda cycle: True
+    await env.cycles(20)
+    assert len(env.fetches) == 2 + len(qpns) and env.fetches[-1][1] == qpn, f"fetches {env.fetches[-3:]}"
     await env.until(lambda: not int(dut.active.value), 20, "idle after fetches")
 
 
