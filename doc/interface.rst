@@ -859,8 +859,9 @@ restarting exactly at the rewind PSN. The actions are listed in the following ta
 |                                      | rewind to p                                                 |
 +--------------------------------------+-------------------------------------------------------------+
 | RNR NAK, PSN p, timer code           | acknowledge PSNs before p, decrement the RNR retry count (7 |
-|                                      | is unlimited), drop the QP's buffered WQEs at once, block   |
-|                                      | the QP until the RNR delay expires, then rewind to p        |
+|                                      | is unlimited), rewind to p and drop the QP's buffered WQEs  |
+|                                      | at once, and block the QP, which sends and fetches nothing  |
+|                                      | until the RNR delay expires                                 |
 +--------------------------------------+-------------------------------------------------------------+
 | remote access, invalid request or    | acknowledge PSNs before p, move the QP to error with the WQE|
 | remote operational error NAK, PSN p  | holding p as the cause                                      |
@@ -945,7 +946,9 @@ listed in the following table.
 +--------------+-------------------------------------------------------------------------------------------+
 | Mode         | Effect                                                                                    |
 +==============+===========================================================================================+
-| rewind       | refetch from the index and send the WQEs again (sequence error, RNR NAK, timeout)         |
+| rewind       | refetch from the index and send the WQEs again (sequence error, timeout). After an RNR    |
+|              | NAK the QP holds no slots and fetches nothing while it waits, and it fetches from the     |
+|              | index once the delay expires, including WQEs posted during the wait.                      |
 +--------------+-------------------------------------------------------------------------------------------+
 | error        | refetch from the index in flush mode: each complete WQE becomes one flush record          |
 +--------------+-------------------------------------------------------------------------------------------+
