@@ -116,6 +116,7 @@ module lyr_rnic_tx
   logic [QPN_W-1:0]           block_qpn;
   logic                       block_set;
   logic                       block_read;
+  logic [CFG.num_qp-1:0]      rtx_blocked;
 
   logic                       fetch_need_valid;
   logic [QPN_W-1:0]           fetch_need_qpn;
@@ -299,8 +300,11 @@ module lyr_rnic_tx
   assign unit_hold[CG_REC] = ev_rec_drop;
 
   // Unit clocks run while the block is in reset, so that every flop and check
-  // sees the reset on a clock edge.
-  assign unit_clk_en = unit_active | unit_wake | unit_hold | {CG_UNITS{~rst_n_sync}};
+  // sees the reset on a clock edge, and in the first cycle after the release.
+  // The gate latches its enable in the low phase after the releasing edge, so
+  // the term follows run rather than the reset, which would give an idle unit
+  // no edge to load the readies and run flags that leave their reset values.
+  assign unit_clk_en = unit_active | unit_wake | unit_hold | {CG_UNITS{~run}};
 
   for (genvar unit = 0; unit < CG_UNITS; unit++) begin : g_cg
     lyr_clock_gate u_cg (
@@ -405,6 +409,7 @@ module lyr_rnic_tx
       .block_qpn          (block_qpn),
       .block_set          (block_set),
       .block_read         (block_read),
+      .rtx_blocked        (rtx_blocked),
       .read_gate_valid    (read_gate_valid),
       .read_gate_qpn      (read_gate_qpn),
       .credit_ret_valid   (credit_ret_valid),
@@ -437,6 +442,7 @@ module lyr_rnic_tx
       .fetch_req_valid (fetch_req_valid),
       .fetch_req       (fetch_req),
       .fetch_req_ready (fetch_req_ready),
+      .rtx_blocked     (rtx_blocked),
       .work_upd_valid  (work_upd_valid),
       .work_upd        (work_upd),
       .ar_valid        (wqe_ar_valid),
