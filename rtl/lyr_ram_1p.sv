@@ -9,11 +9,13 @@ module lyr_ram_1p #(
     parameter string MACRO  = "auto",
     // commands registered ahead of the macro pins, one copy per macro row
     parameter bit    STAGED = 1'b0,
+    // write enables, one per equal slice of the word
+    parameter int    LANES  = 1,
     localparam int   ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,
-    input  logic              we,
+    input  logic [ LANES-1:0] we,
     input  logic [ADDR_W-1:0] addr,
     input  logic [ WIDTH-1:0] wdata,
     output logic [ WIDTH-1:0] rdata
@@ -30,6 +32,8 @@ module lyr_ram_1p #(
   localparam int FAMILY_2048X39 = 3;
 
   localparam int FLOP_LIMIT_BITS = 4096;
+
+  localparam int LANE_W = WIDTH / LANES;
 
   // macro footprints from the LEF, in units of 0.01 um^2
   localparam int AREA_256X256 = 279300;
@@ -120,13 +124,13 @@ module lyr_ram_1p #(
   // ===========================================================================
 
   // Read data appears on rdata exactly one cycle after a cycle with ce high
-  // and we low, in every mapping. After a cycle without a read its value is
-  // not defined, so a caller that needs it later must register it.
+  // and every we low, in every mapping. After a cycle without a read its value
+  // is not defined, so a caller that needs it later must register it.
   // Staged, every command waits a cycle in a register, so read data appears
   // two cycles after the command.
 
   logic              cmd_ce;
-  logic              cmd_we;
+  logic [ LANES-1:0] cmd_we;
   logic [ADDR_W-1:0] cmd_addr;
   logic [ WIDTH-1:0] cmd_wdata;
 
@@ -135,7 +139,7 @@ module lyr_ram_1p #(
     // clock edge in reset, although the wrapper has no reset of its own.
     always_ff @(posedge clk) begin
       cmd_ce <= ce;
-      cmd_we <= ce && we;
+      cmd_we <= ce ? we : '0;
       if (ce) begin
         cmd_addr  <= addr;
         cmd_wdata <= wdata;
@@ -152,14 +156,22 @@ module lyr_ram_1p #(
     $error("lyr_ram_1p: unknown MACRO %s", MACRO);
   end
 
+  if (LANES < 1 || WIDTH % LANES != 0) begin : g_bad_lanes
+    $error("lyr_ram_1p: width %0d does not split into %0d lanes", WIDTH, LANES);
+  end
+
   if (FAMILY == FAMILY_FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
 
     // an address past a depth that is not a power of two reads as zero
     always_ff @(posedge clk) begin
-      if (cmd_ce && !cmd_we) rdata <= (32'(cmd_addr) < DEPTH) ? mem[cmd_addr] : '0;
-      if (cmd_ce && cmd_we && 32'(cmd_addr) < DEPTH) mem[cmd_addr] <= cmd_wdata;
+      if (cmd_ce && cmd_we == '0) rdata <= (32'(cmd_addr) < DEPTH) ? mem[cmd_addr] : '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (cmd_ce && cmd_we[lane] && 32'(cmd_addr) < DEPTH) begin
+          mem[cmd_addr][lane*LANE_W+:LANE_W] <= cmd_wdata[lane*LANE_W+:LANE_W];
+        end
+      end
     end
 
   end
@@ -176,6 +188,12 @@ module lyr_ram_1p #(
     localparam int ROW_SLOTS = 2 ** ROW_W;
     localparam int WIDE_ADDR_W = ADDR_W + TILE_ADDR_W;
     localparam int LINE_W = COLS * BITS;
+
+    // A macro has one write enable and no bit mask, so a lane must cover
+    // whole macro columns.
+    if (LANES > 1 && LANE_W % BITS != 0) begin : g_bad_lane_width
+      $error("lyr_ram_1p: lane width %0d is not a multiple of the %0d-bit macro", LANE_W, BITS);
+    end
 
     logic [WIDE_ADDR_W-1:0] addr_wide;
     logic [TILE_ADDR_W-1:0] tile_addr;
@@ -198,40 +216,54 @@ module lyr_ram_1p #(
 
     // read row, held for the output mux
     always_ff @(posedge clk) begin
-      if (cmd_ce && !cmd_we) read_row <= ROW_W'(WIDE_ADDR_W'(cmd_addr) >> TILE_ADDR_W);
+      if (cmd_ce && cmd_we == '0) read_row <= ROW_W'(WIDE_ADDR_W'(cmd_addr) >> TILE_ADDR_W);
     end
 
     // Macro tiles. Staged, each row loads its own copy of a command, to keep
     // the load on each flop small across a spread-out array.
     for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
       if (r < ROWS) begin : g_used
-        logic                   row_ce;
-        logic                   row_we;
+        logic [      LANES-1:0] row_ce;
+        logic [      LANES-1:0] row_we;
         logic [TILE_ADDR_W-1:0] row_addr;
         logic [     LINE_W-1:0] row_wdata;
+        logic [      LANES-1:0] lane_ce;
+
+        // a lane that a write leaves stays idle
+        for (genvar l = 0; l < LANES; l++) begin : g_lane_ce
+          assign lane_ce[l] = ce && row == ROW_W'(r) && (we == '0 || we[l]);
+        end
 
         if (STAGED) begin : g_staged
           always_ff @(posedge clk) begin
-            row_ce <= ce && row == ROW_W'(r);
-            row_we <= ce && row == ROW_W'(r) && we;
+            row_ce <= lane_ce;
+            row_we <= (ce && row == ROW_W'(r)) ? we : '0;
             if (ce && row == ROW_W'(r)) begin
               row_addr  <= tile_addr;
               row_wdata <= wdata_line;
             end
           end
         end else begin : g_direct
-          assign row_ce = ce && row == ROW_W'(r);
+          assign row_ce = lane_ce;
           assign row_we = we;
           assign row_addr = tile_addr;
           assign row_wdata = wdata_line;
         end
 
         for (genvar c = 0; c < COLS; c++) begin : g_col
+          localparam int LANE = (c * BITS) / LANE_W;
+
+          logic col_ce;
+          logic col_we;
+
+          assign col_ce = row_ce[LANE];
+          assign col_we = row_we[LANE];
+
           if (FAMILY == FAMILY_256X256) begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_ce),
-                .we_in  (row_we),
+                .ce_in  (col_ce),
+                .we_in  (col_we),
                 .addr_in(row_addr),
                 .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])
@@ -239,8 +271,8 @@ module lyr_ram_1p #(
           end else if (FAMILY == FAMILY_256X128) begin : g_256x128
             fakeram_256x128 u_macro (
                 .clk    (clk),
-                .ce_in  (row_ce),
-                .we_in  (row_we),
+                .ce_in  (col_ce),
+                .we_in  (col_we),
                 .addr_in(row_addr),
                 .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])
@@ -248,8 +280,8 @@ module lyr_ram_1p #(
           end else begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
-                .ce_in  (row_ce),
-                .we_in  (row_we),
+                .ce_in  (col_ce),
+                .we_in  (col_we),
                 .addr_in(row_addr),
                 .wd_in  (row_wdata[c*BITS+:BITS]),
                 .rd_out (rdata_line[r][c*BITS+:BITS])

@@ -8,11 +8,12 @@ module lyr_ram_1p #(
     parameter int    DEPTH  = 1024,
     parameter int    WIDTH  = 64,
     parameter string MACRO  = "auto",
+    parameter int    LANES  = 1,
     localparam int   ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,
-    input  logic              we,
+    input  logic [ LANES-1:0] we,
     input  logic [ADDR_W-1:0] addr,
     input  logic [ WIDTH-1:0] wdata,
     output logic [ WIDTH-1:0] rdata

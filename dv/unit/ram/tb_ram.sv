@@ -3,12 +3,21 @@
 // =============================================================================
 
 module tb_ram #(
-    localparam int ONE_PORT = 6,
-    localparam int TWO_PORT = 5,
-    localparam int ADDR_MAX = 13,
-    localparam int DATA_MAX = 512
+    localparam int ONE_PORT  = 6,
+    localparam int TWO_PORT  = 5,
+    localparam int LANE_PORT = 3,
+    localparam int LANE_MAX  = 4,
+    localparam int ADDR_MAX  = 13,
+    localparam int DATA_MAX  = 512
 ) (
     input logic clk,
+
+    input  logic [LANE_PORT-1:0]               l_ce,
+    input  logic [LANE_PORT-1:0][LANE_MAX-1:0] l_we,
+    input  logic [LANE_PORT-1:0][ADDR_MAX-1:0] l_addr,
+    input  logic [LANE_PORT-1:0][DATA_MAX-1:0] l_wdata,
+    output logic [LANE_PORT-1:0][DATA_MAX-1:0] l_rdata_auto,
+    output logic [LANE_PORT-1:0][DATA_MAX-1:0] l_rdata_flops,
 
     input  logic [ONE_PORT-1:0]               p_ce,
     input  logic [ONE_PORT-1:0]               p_we,
@@ -31,6 +40,72 @@ module tb_ram #(
   localparam int P_WIDTH[ONE_PORT] = '{512, 128, 200, 78, 13, 32};
   localparam int R_DEPTH[TWO_PORT] = '{256, 768, 64, 64, 16};
   localparam int R_WIDTH[TWO_PORT] = '{256, 256, 289, 256, 64};
+
+  // 1,024 x 512 with lanes: halves on 256 x 256 macros, quarters on 256 x 128
+  // macros, and halves staged
+  localparam int L_LANES[LANE_PORT] = '{2, 4, 2};
+  localparam bit L_STAGED[LANE_PORT] = '{1'b0, 1'b0, 1'b1};
+  localparam int L_DEPTH = 1024;
+  localparam int L_AW = $clog2(L_DEPTH);
+
+  // ===========================================================================
+  // Single port with lanes
+  // ===========================================================================
+
+  for (genvar g = 0; g < LANE_PORT; g++) begin : g_lane_port
+    localparam int LANES = L_LANES[g];
+
+    if (LANES == 4) begin : g_quarters
+      lyr_ram_1p #(
+          .DEPTH (L_DEPTH),
+          .WIDTH (DATA_MAX),
+          .MACRO ("fakeram_256x128"),
+          .STAGED(L_STAGED[g]),
+          .LANES (LANES)
+      ) u_auto (
+          .clk  (clk),
+          .ce   (l_ce[g]),
+          .we   (l_we[g][LANES-1:0]),
+          .addr (l_addr[g][L_AW-1:0]),
+          .wdata(l_wdata[g]),
+          .rdata(l_rdata_auto[g])
+      );
+    end else begin : g_halves
+      lyr_ram_1p #(
+          .DEPTH (L_DEPTH),
+          .WIDTH (DATA_MAX),
+          .STAGED(L_STAGED[g]),
+          .LANES (LANES)
+      ) u_auto (
+          .clk  (clk),
+          .ce   (l_ce[g]),
+          .we   (l_we[g][LANES-1:0]),
+          .addr (l_addr[g][L_AW-1:0]),
+          .wdata(l_wdata[g]),
+          .rdata(l_rdata_auto[g])
+      );
+    end
+
+    lyr_ram_1p #(
+        .DEPTH (L_DEPTH),
+        .WIDTH (DATA_MAX),
+        .MACRO ("flops"),
+        .STAGED(L_STAGED[g]),
+        .LANES (LANES)
+    ) u_flops (
+        .clk  (clk),
+        .ce   (l_ce[g]),
+        .we   (l_we[g][LANES-1:0]),
+        .addr (l_addr[g][L_AW-1:0]),
+        .wdata(l_wdata[g]),
+        .rdata(l_rdata_flops[g])
+    );
+
+    if (LANES < LANE_MAX) begin : g_unused
+      logic unused_we;
+      assign unused_we = ^l_we[g][LANE_MAX-1:LANES];
+    end
+  end
 
   // ===========================================================================
   // Single port

@@ -31,6 +31,10 @@ DATA_MAX = 512
 # (depth, width, words per macro) in the order of tb_ram
 ONE_PORT = [(1024, 512, 256), (1024, 128, 256), (1024, 200, 256), (5120, 78, 2048), (5120, 13, 2048), (64, 32, 64)]
 TWO_PORT = [(256, 256, 128), (768, 256, 128), (64, 289, 64), (64, 256, 64), (16, 64, 16)]
+# (lanes, staged) of the 1,024 x 512 arrays with lanes, in the order of tb_ram
+LANE_PORT = [(2, False), (4, False), (2, True)]
+LANE_DEPTH = 1024
+LANE_MAX = 4
 
 
 # -----------------------------------------------------------------------------
@@ -74,7 +78,8 @@ def unpack(bits, lane, lane_bits, width):
 
 
 async def start(dut):
-    for name in ("p_ce", "p_we", "p_addr", "p_wdata", "r_re", "r_we", "r_raddr", "r_waddr", "r_wdata"):
+    for name in ("p_ce", "p_we", "p_addr", "p_wdata", "r_re", "r_we", "r_raddr", "r_waddr", "r_wdata",
+                 "l_ce", "l_we", "l_addr", "l_wdata"):
         getattr(dut, name).value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     await FallingEdge(dut.clk)
@@ -246,3 +251,147 @@ async def test_random_traffic(dut):
         collisions,
     )
     assert collisions > 100
+
+
+# -----------------------------------------------------------------------------
+# Lanes
+# -----------------------------------------------------------------------------
+
+
+class LaneModel:
+    """One write enable per lane. A lane never written reads as unknown."""
+
+    def __init__(self, lanes, staged):
+        self.lanes = lanes
+        self.lane_bits = DATA_MAX // lanes
+        self.latency = 2 if staged else 1
+        self.mem = {}
+        self.pipe = [None] * (self.latency - 1)
+
+    def lane_values(self, word):
+        return [(word >> (lane * self.lane_bits)) & ((1 << self.lane_bits) - 1) for lane in range(self.lanes)]
+
+    def clock(self, op):
+        """Applies one command and returns the read due after this edge, or None."""
+        expect = None
+        if op["ce"] and op["we"]:
+            stored = self.mem.setdefault(op["addr"], [None] * self.lanes)
+            for lane, value in enumerate(self.lane_values(op["wdata"])):
+                if (op["we"] >> lane) & 1:
+                    stored[lane] = value
+        elif op["ce"]:
+            expect = list(self.mem.get(op["addr"], [None] * self.lanes))
+        self.pipe.append(expect)
+        return self.pipe.pop(0)
+
+
+def drive_lanes(dut, ops):
+    dut.l_ce.value = pack([op["ce"] for op in ops], 1)
+    dut.l_we.value = pack([op["we"] for op in ops], LANE_MAX)
+    dut.l_addr.value = pack([op["addr"] for op in ops], ADDR_MAX)
+    dut.l_wdata.value = pack([op["wdata"] for op in ops], DATA_MAX)
+
+
+def check_lanes(dut, models, expected, counts):
+    buses = {"auto": str(dut.l_rdata_auto.value), "flops": str(dut.l_rdata_flops.value)}
+    for port, (model, expect) in enumerate(zip(models, expected)):
+        if expect is None:
+            continue
+        for mapping, bits in buses.items():
+            word_bits = bits[len(bits) - (port + 1) * DATA_MAX : len(bits) - port * DATA_MAX]
+            for lane, value in enumerate(expect):
+                if value is None:
+                    continue
+                seen = unpack(word_bits, lane, model.lane_bits, model.lane_bits)
+                assert seen == value, (
+                    f"lanes {model.lanes} staged {model.latency == 2} {mapping} lane {lane}: "
+                    f"read {seen}, expected {value:#x}"
+                )
+                counts[mapping] += 1
+
+
+def idle_lanes():
+    return [{"ce": 0, "we": 0, "addr": 0, "wdata": 0} for _ in LANE_PORT]
+
+
+async def lane_step(dut, models, ops, expected, counts):
+    """Drives the next cycle, checks the reads due at the last edge, and clocks."""
+    drive_lanes(dut, ops)
+    await ReadOnly()
+    check_lanes(dut, models, expected, counts)
+    await FallingEdge(dut.clk)
+    return [model.clock(op) for model, op in zip(models, ops)]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_lane_writes(dut):
+    """Writes every word whole, then each lane alone, and reads back after each pass:
+    a lane write replaces its lane and leaves every other one."""
+    await start(dut)
+    models = [LaneModel(*geometry) for geometry in LANE_PORT]
+    rng = random.Random(SEED + 2)
+    counts = {"auto": 0, "flops": 0}
+    expected = [None] * len(LANE_PORT)
+
+    passes = [[(1 << model.lanes) - 1 for model in models]]
+    for lane in range(LANE_MAX):
+        passes.append([1 << lane if lane < model.lanes else 0 for model in models])
+    for enables in passes:
+        for phase in ("write", "read"):
+            for address in range(LANE_DEPTH):
+                ops = []
+                for model, we in zip(models, enables):
+                    write = phase == "write"
+                    ops.append(
+                        {
+                            "ce": int(not write or we != 0),
+                            "we": we if write else 0,
+                            "addr": address,
+                            "wdata": rng.getrandbits(DATA_MAX),
+                        }
+                    )
+                expected = await lane_step(dut, models, ops, expected, counts)
+            for _ in range(2):
+                expected = await lane_step(dut, models, idle_lanes(), expected, counts)
+    dut._log.info("lane reads checked: %d macro mapping, %d flop mapping", counts["auto"], counts["flops"])
+    assert counts["auto"] == counts["flops"]
+    assert counts["auto"] == len(passes) * LANE_DEPTH * sum(model.lanes for model in models)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_lane_random(dut):
+    """Random reads and writes of random lane sets, with back-to-back reads of words just written."""
+    await start(dut)
+    models = [LaneModel(*geometry) for geometry in LANE_PORT]
+    rng = random.Random(SEED + 3)
+    counts = {"auto": 0, "flops": 0}
+    expected = [None] * len(LANE_PORT)
+    partial = 0
+    recent = [[] for _ in models]
+
+    for _ in range(4000):
+        ops = []
+        for index, model in enumerate(models):
+            ce = int(rng.random() < 0.85)
+            write = rng.random() < 0.5
+            we = rng.randrange(1, 1 << model.lanes) if write else 0
+            if write and rng.random() < 0.6:
+                we = 1 << rng.randrange(model.lanes)
+            if recent[index] and rng.random() < 0.5:
+                address = rng.choice(recent[index])
+            elif model.mem and rng.random() < 0.6:
+                address = rng.choice(list(model.mem))
+            else:
+                address = rng.choice((0, 255, 256, 511, 512, 767, 768, LANE_DEPTH - 1, rng.randrange(LANE_DEPTH)))
+            if ce and write:
+                recent[index] = (recent[index] + [address])[-4:]
+                if we != (1 << model.lanes) - 1:
+                    partial += 1
+            ops.append({"ce": ce, "we": we, "addr": address, "wdata": rng.getrandbits(DATA_MAX)})
+        expected = await lane_step(dut, models, ops, expected, counts)
+    for _ in range(2):
+        expected = await lane_step(dut, models, idle_lanes(), expected, counts)
+    dut._log.info("lane reads checked: %d macro mapping, %d flop mapping, %d partial writes",
+                  counts["auto"], counts["flops"], partial)
+    assert partial > 2000
+    assert counts["auto"] > 3000
