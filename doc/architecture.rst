@@ -419,10 +419,31 @@ The memories and their macro mapping are listed in the following table.
 | Read error WQEs     | Retransmit        | 1,024 x 16     | 1R1W  | 8 x fakeregfile_128x64          |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 
-The QP context RAM is single-ported and has no write mask. The checkout buffer holds the current word of
-every checked-out QP (eight entries). A check-in merges the send state into that word and writes it without a
-second read, and any other client's access to a checked-out QP is served from the buffer. A packet costs one
-read and one write of the RAM.
+The QP context RAM is single-ported and has one write enable for each half of the word, each half a column
+of four macros. The upper half (bits 511:256) holds the send state and the lower half (bits 255:0) the QP
+state. Every other field of a half is static between context WRITE commands, so a writer's copy of it is
+current. A write names the halves it replaces, as listed in the following table, and takes one RAM access
+whatever it replaces.
+
++------------------------------+----------------+
+| Write                        | Halves         |
++==============================+================+
+| Check-in                     | both           |
++------------------------------+----------------+
+| Context WRITE command        | both           |
++------------------------------+----------------+
+| MODIFY command               | lower          |
++------------------------------+----------------+
+| Rewind                       | upper          |
++------------------------------+----------------+
+| Error move                   | both           |
++------------------------------+----------------+
+
+A MODIFY reads the word and writes back only the lower half, because a rewind of the QP can write the send
+state between its read and its write. The checkout buffer holds the current word of every checked-out QP
+(eight entries). A check-in merges the send state into that word and writes it without a second read, any
+other client's access to a checked-out QP is served from the buffer, and a write to a checked-out QP
+replaces the same halves of its entry as of the RAM word. A packet costs one read and one write of the RAM.
 
 The buffer is searched for every client's QP in the arbitration stage, a cycle ahead of the RAM access, and
 the result is registered as a one-hot match vector. An entry that the RAM stage frees in that cycle is taken

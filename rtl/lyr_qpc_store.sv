@@ -29,9 +29,15 @@ module lyr_qpc_store
   localparam int CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
   localparam int SEND_W = $bits(send_state_t);
   localparam int STATIC_W = QPC_W - SEND_W;
+  localparam int LANES = 2;
+  localparam int LANE_W = QPC_W / LANES;
 
   if (CLIENTS < 2) begin : g_bad_clients
     $error("lyr_qpc_store: clients 0 and 1 are checkout and check-in");
+  end
+
+  if (SEND_W > LANE_W || QPC_W % LANES != 0) begin : g_bad_lanes
+    $error("lyr_qpc_store: the send state does not fit the upper lane");
   end
 
   // ===========================================================================
@@ -42,6 +48,7 @@ module lyr_qpc_store
     logic                valid;
     logic [CLIENT_W-1:0] client;
     qpc_op_e             op;
+    qpc_part_e           part;
     logic [QPN_W-1:0]    qpn;
   } stage1_t;
 
@@ -72,6 +79,8 @@ module lyr_qpc_store
 
   logic                   ram_ce;
   logic                   ram_we;
+  logic    [   LANES-1:0] write_lanes;
+  logic    [   LANES-1:0] ram_lanes;
   logic    [   QPC_W-1:0] ram_wdata;
   logic    [   QPC_W-1:0] ram_rdata;
 
@@ -150,6 +159,7 @@ module lyr_qpc_store
       s1.valid  <= |grant;
       s1.client <= grant_idx;
       s1.op     <= req[grant_idx].op;
+      s1.part   <= req[grant_idx].part;
       s1.qpn    <= req[grant_idx].qpn;
     end
   end
@@ -238,6 +248,15 @@ module lyr_qpc_store
     end
   end
 
+  // lanes of a write, upper lane for the send half
+  always_comb begin
+    unique case (s1.part)
+      QPC_PART_SEND:  write_lanes = 2'b10;
+      QPC_PART_STATE: write_lanes = 2'b01;
+      default:        write_lanes = 2'b11;
+    endcase
+  end
+
   // A check-in that misses has no word to merge into, so it is dropped. The
   // write data does not wait for the stall decision.
   always_comb begin
@@ -260,13 +279,16 @@ module lyr_qpc_store
     end
   end
 
+  assign ram_lanes = !ram_we ? '0 : is_write ? write_lanes : '1;
+
   lyr_ram_1p #(
       .DEPTH(CFG.num_qp),
-      .WIDTH(QPC_W)
+      .WIDTH(QPC_W),
+      .LANES(LANES)
   ) u_ram (
       .clk  (clk),
       .ce   (ram_ce),
-      .we   (ram_we),
+      .we   (ram_lanes),
       .addr (s1.qpn),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
@@ -305,13 +327,18 @@ module lyr_qpc_store
     end
   end
 
-  // a fill and a write in the same cycle never meet on one entry
+  // A fill and a write in the same cycle never meet on one entry. A write
+  // replaces only its own lanes of the entry, as in the RAM.
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (s2.fill && s2.entry == ENTRY_W'(e)) begin
         entry_word[e] <= ram_rdata;
       end else if (serve && is_write && hit_vec[e]) begin
-        entry_word[e] <= s1_wdata;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (write_lanes[lane]) begin
+            entry_word[e][lane*LANE_W+:LANE_W] <= s1_wdata[lane*LANE_W+:LANE_W];
+          end
+        end
       end
     end
   end
@@ -395,6 +422,49 @@ module lyr_qpc_store
   a_checkout_room :
   assert property (@(posedge clk) disable iff (!rst_n) serve && is_checkout && !hit |-> free_one)
   else $error("lyr_qpc_store: checkout without a free entry");
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_part
+    a_write_part_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[c] && req[c].op == QPC_WRITE
+        |-> req[c].part inside {QPC_PART_ALL, QPC_PART_SEND, QPC_PART_STATE})
+    else $error("lyr_qpc_store: client %0d write with unknown part %0d", c, req[c].part);
+  end
+
+  // lanes that a write to a checked-out QP leaves
+  logic               kept_check;
+  logic [ENTRY_W-1:0] kept_entry;
+  logic [  LANES-1:0] kept_lanes;
+  logic [  QPC_W-1:0] kept_word;
+  logic               kept_changed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_check <= 1'b0;
+    end else begin
+      kept_check <= serve && is_write && hit;
+      kept_entry <= hit_idx;
+      kept_lanes <= write_lanes;
+      kept_word  <= entry_word[hit_idx];
+    end
+  end
+
+  always_comb begin
+    kept_changed = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!kept_lanes[lane]) begin
+        kept_changed |= entry_word[kept_entry][lane*LANE_W+:LANE_W] != kept_word[lane*LANE_W+:LANE_W];
+      end
+    end
+  end
+
+  a_write_keeps_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_check |-> !kept_changed)
+  else $error("lyr_qpc_store: write changed an unnamed lane of entry %0d", kept_entry);
+
+  a_checkin_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) serve && is_checkin |-> ram_lanes == '1)
+  else $error("lyr_qpc_store: check-in of QP %0d writes part of the word", s1.qpn);
 
   a_fill_filling :
   assert property (@(posedge clk) disable iff (!rst_n) s2.fill |-> entry_filling[s2.entry])

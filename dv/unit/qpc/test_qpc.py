@@ -30,6 +30,14 @@ SEND_LO = 379
 SEND_MASK = ((1 << WORD_W) - 1) ^ ((1 << SEND_LO) - 1)
 WORD_MASK = (1 << WORD_W) - 1
 
+# halves of the word that a write replaces, one RAM lane each
+PART_ALL = 0
+PART_SEND = 1
+PART_STATE = 2
+STATE_HALF = (1 << (WORD_W // 2)) - 1
+SEND_HALF = WORD_MASK ^ STATE_HALF
+PART_MASKS = {PART_ALL: WORD_MASK, PART_SEND: SEND_HALF, PART_STATE: STATE_HALF}
+
 CLIENT_SEG = 0
 CLIENT_CHECKIN = 1
 CLIENT_RTX = 2
@@ -38,8 +46,8 @@ CLIENT_REGS = 3
 PERIOD_PS = 1740
 
 
-def pack_req(op, qpn, wdata):
-    return (op << (QPN_W + WORD_W)) | (qpn << WORD_W) | (wdata & WORD_MASK)
+def pack_req(op, qpn, wdata, part=PART_ALL):
+    return (part << (2 + QPN_W + WORD_W)) | (op << (QPN_W + WORD_W)) | (qpn << WORD_W) | (wdata & WORD_MASK)
 
 
 def unpack_rsp(value):
@@ -59,7 +67,7 @@ class StoreModel:
         self.checked_out = set()
         self.accesses = 0
 
-    def apply(self, op, qpn, wdata):
+    def apply(self, op, qpn, wdata, part=PART_ALL):
         """Apply an accepted request and return the expected read word, or None."""
         held = qpn in self.checked_out
         if op == OP_READ:
@@ -74,7 +82,8 @@ class StoreModel:
             return self.mem[qpn]
         if op == OP_WRITE:
             self.accesses += 1
-            self.mem[qpn] = wdata
+            lanes = PART_MASKS[part]
+            self.mem[qpn] = (wdata & lanes) | (self.mem.get(qpn, 0) & ~lanes & WORD_MASK)
             return None
         assert held, f"test issued a check-in of QP {qpn} that is not checked out"
         self.accesses += 1
@@ -150,7 +159,7 @@ class Bench:
             if self.driving[c] is not None:
                 request = self.driving[c]
                 valid |= 1 << c
-                dut.req[c].value = pack_req(request["op"], request["qpn"], request["wdata"])
+                dut.req[c].value = pack_req(request["op"], request["qpn"], request["wdata"], request["part"])
         dut.req_valid.value = valid
 
     def sample(self):
@@ -179,7 +188,7 @@ class Bench:
             self.accept_log.append(self.cycle)
             if request["op"] in (OP_READ, OP_CHECKOUT) and request["qpn"] in self.model.checked_out:
                 self.hits += 1
-            expected = self.model.apply(request["op"], request["qpn"], request["wdata"])
+            expected = self.model.apply(request["op"], request["qpn"], request["wdata"], request["part"])
             if expected is not None:
                 self.expect[c].append((request, expected))
             if self.on_accept:
@@ -225,8 +234,8 @@ class Bench:
         self.check(self.ram_pulses == self.model.accesses,
                    f"RAM accesses {self.ram_pulses}, model {self.model.accesses}")
 
-    def push(self, client, op, qpn, wdata=0, delay=0):
-        self.queues[client].append({"op": op, "qpn": qpn, "wdata": wdata, "at": self.cycle + delay})
+    def push(self, client, op, qpn, wdata=0, delay=0, part=PART_ALL):
+        self.queues[client].append({"op": op, "qpn": qpn, "wdata": wdata, "at": self.cycle + delay, "part": part})
 
 
 def random_word(rng):
@@ -256,8 +265,9 @@ async def preload(bench, qpns):
 class Traffic:
     """Segmenter-like checkout and check-in pairs, plus random reads and writes."""
 
-    def __init__(self, bench, qpns, checkout_share=0.6, rtx_rate=0.15, regs_rate=0.1):
+    def __init__(self, bench, qpns, checkout_share=0.6, rtx_rate=0.15, regs_rate=0.1, parts=False):
         self.bench = bench
+        self.parts = parts
         self.rng = bench.rng
         self.qpns = list(qpns)
         self.owned = set()
@@ -295,7 +305,10 @@ class Traffic:
         for client, rate in ((CLIENT_RTX, self.rtx_rate), (CLIENT_REGS, self.regs_rate)):
             if len(bench.queues[client]) < 2 and rng.random() < rate:
                 op = OP_WRITE if rng.random() < 0.4 else OP_READ
-                bench.push(client, op, rng.choice(self.qpns), random_word(rng))
+                part = PART_ALL
+                if self.parts and op == OP_WRITE:
+                    part = rng.choice((PART_ALL, PART_SEND if client == CLIENT_RTX else PART_STATE))
+                bench.push(client, op, rng.choice(self.qpns), random_word(rng), part=part)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -475,3 +488,95 @@ async def test_reset_mid_traffic(dut):
     await traffic.run(500)
     traffic.checkout_share = 0.0
     await bench.drain(400)
+
+
+# -----------------------------------------------------------------------------
+# Writes of one half
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_lane_writes(dut):
+    """A write of one half replaces that half in the RAM and leaves the other, in one access."""
+    bench = await start(dut, 21)
+    qpns = [0, 9, 255, 256, 511, 767, 1023]
+    await preload(bench, qpns)
+    rng = bench.rng
+
+    for qpn in qpns:
+        before = bench.model.mem[qpn]
+        for client, part in ((CLIENT_RTX, PART_SEND), (CLIENT_REGS, PART_STATE),
+                             (CLIENT_REGS, PART_SEND), (CLIENT_RTX, PART_STATE)):
+            accesses = bench.ram_pulses
+            bench.push(client, OP_WRITE, qpn, random_word(rng), part=part)
+            await bench.drain()
+            assert bench.ram_pulses == accesses + 1, "a write of one half took more than one RAM access"
+            bench.push(CLIENT_SEG, OP_READ, qpn)
+            bench.push(CLIENT_RTX, OP_READ, qpn)
+            await bench.drain()
+        word = bench.model.mem[qpn]
+        assert word != before
+
+    # back to back, the two halves from two clients, then the whole word
+    for qpn in qpns:
+        send, state, whole = random_word(rng), random_word(rng), random_word(rng)
+        bench.push(CLIENT_RTX, OP_WRITE, qpn, send, part=PART_SEND)
+        bench.push(CLIENT_REGS, OP_WRITE, qpn, state, part=PART_STATE)
+        bench.push(CLIENT_SEG, OP_READ, qpn, delay=2)
+        await bench.drain()
+        assert bench.model.mem[qpn] == (send & SEND_HALF) | (state & STATE_HALF)
+        bench.push(CLIENT_REGS, OP_WRITE, qpn, whole, part=PART_ALL)
+        bench.push(CLIENT_SEG, OP_READ, qpn, delay=1)
+        await bench.drain()
+        assert bench.model.mem[qpn] == whole
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_lane_forwarding(dut):
+    """A write of one half to a checked-out QP updates only that half of its entry,
+    at every offset from the checkout, and the check-in keeps the other half."""
+    bench = await start(dut, 22)
+    qpn = 300
+    await preload(bench, [qpn, 301])
+    rng = bench.rng
+
+    for offset in range(0, 5):
+        for client, part in ((CLIENT_RTX, PART_SEND), (CLIENT_REGS, PART_STATE),
+                             (CLIENT_RTX, PART_STATE), (CLIENT_REGS, PART_SEND), (CLIENT_RTX, PART_ALL)):
+            bench.push(CLIENT_SEG, OP_CHECKOUT, qpn)
+            bench.push(client, OP_WRITE, qpn, random_word(rng), delay=offset, part=part)
+            await bench.run(offset + 6)
+
+            # reads served from the entry
+            bench.push(CLIENT_RTX, OP_READ, qpn)
+            bench.push(CLIENT_REGS, OP_READ, qpn)
+            bench.push(CLIENT_SEG, OP_READ, qpn)
+            await bench.drain()
+            assert qpn in bench.model.checked_out
+
+            # a second write of the other half while still checked out
+            other = PART_STATE if part == PART_SEND else PART_SEND
+            bench.push(client, OP_WRITE, qpn, random_word(rng), part=other)
+            bench.push(CLIENT_SEG, OP_READ, qpn, delay=1)
+            await bench.drain()
+
+            bench.push(CLIENT_CHECKIN, OP_CHECKIN, qpn, random_word(rng) & SEND_MASK)
+            bench.push(CLIENT_RTX, OP_READ, qpn, delay=offset)
+            bench.push(CLIENT_SEG, OP_READ, qpn, delay=offset)
+            await bench.drain()
+    assert bench.hits > 20
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_lanes_random(dut):
+    """Random traffic in which the retransmit client writes the send half and the
+    register client the state half, beside whole-word writes."""
+    bench = await start(dut, 23)
+    qpns = list(range(60, 70)) + [1023]
+    await preload(bench, qpns)
+    traffic = Traffic(bench, qpns, checkout_share=0.8, rtx_rate=0.35, regs_rate=0.35, parts=True)
+    await traffic.run(5000)
+    traffic.checkout_share = 0.0
+    await bench.drain(400)
+    assert traffic.checkouts == traffic.checkins
+    assert bench.hits > 100
