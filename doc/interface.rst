@@ -315,7 +315,10 @@ completes with ``pslverr`` and is ignored.
 +------+---------+---------------------------------------------------------------------------------+
 | 2    | READ    | Reads the QP's context into QP_DATA0..15.                                       |
 +------+---------+---------------------------------------------------------------------------------+
-| 3    | MODIFY  | Sets the QP state to QP_CMD[26:24].                                             |
+| 3    | MODIFY  | Sets the QP state to QP_CMD[26:24]. The send state and every other field keep   |
+|      |         | the value that the context holds when the new state is written, so a MODIFY and |
+|      |         | a recovery of the QP (section 10) that meet lose neither the new state nor the  |
+|      |         | rewound send state.                                                             |
 +------+---------+---------------------------------------------------------------------------------+
 
 A command holds the QP: the scheduler stops granting it and the command waits until packets already granted

@@ -183,7 +183,9 @@ module lyr_regs_qpcmd
   // ===========================================================================
 
   // A WRITE starts from the image with the send position reset. A MODIFY
-  // starts from the stored word with the new state.
+  // starts from the stored word with the new state, and writes back only the
+  // half that holds the state, because a rewind of the QP can write the send
+  // half between the read and the write.
   always_ff @(posedge clk) begin
     if (state == CMD_IDLE && start && start_cmd == QPCMD_WRITE) begin
       work              <= image;
@@ -218,6 +220,7 @@ module lyr_regs_qpcmd
     qpc_req       = '0;
     qpc_req.qpn   = qpn;
     qpc_req.op    = (state == CMD_WRITE_REQ) ? QPC_WRITE : QPC_READ;
+    qpc_req.part  = (cmd == QPCMD_MODIFY) ? QPC_PART_STATE : QPC_PART_ALL;
     qpc_req.wdata = work;
     qpc_req_valid = state == CMD_READ_REQ || (state == CMD_WRITE_REQ && csum_done);
   end
@@ -269,6 +272,11 @@ module lyr_regs_qpcmd
       qpc_req
   ))
   else $error("lyr_regs_qpcmd: context request changed while stalled");
+  a_modify_state_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qpc_req_valid && qpc_req.op == QPC_WRITE
+      |-> qpc_req.part == (cmd == QPCMD_MODIFY ? QPC_PART_STATE : QPC_PART_ALL))
+  else $error("lyr_regs_qpcmd: context write of QP %0d replaces the wrong half", qpn);
   a_ring_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ring_cfg_valid && !ring_cfg_ready |=> ring_cfg_valid && $stable(

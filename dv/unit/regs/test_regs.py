@@ -155,6 +155,8 @@ class Fabric:
         self.dut = dut
         self.rng = rng
         self.memory = {}
+        self.parts = []
+        self.after_read = None
         self.events = []
         self.held = set()
         self.ack_delay = 5
@@ -270,12 +272,16 @@ class Fabric:
                 qpn = req["qpn"]
                 assert qpn in self.held, f"context access to QP {qpn} that is not held"
                 if req["op"] == 1:
-                    self.memory[qpn] = req["wdata"]
+                    lanes = part_mask(req["part"])
+                    self.memory[qpn] = (req["wdata"] & lanes) | (self.memory.get(qpn, 0) & ~lanes & QPC_WORD_MASK)
+                    self.parts.append(req["part"])
                     self.note(("qpc_write", qpn, req["wdata"]))
                 else:
                     assert req["op"] == 0
                     self.note(("qpc_read", qpn))
                     pending_rsp.append((self.cycle + self.read_delay, qpn, self.memory.get(qpn, 0)))
+                    if self.after_read:
+                        self.after_read(qpn)
             if ring_ready and int(dut.ring_cfg_valid.value):
                 ring = unpack(ring_layout, int(dut.ring_cfg.value))
                 self.note(("ring", ring["qpn"], ring["base"], ring["log_size"], ring["start_idx"]))
@@ -290,6 +296,27 @@ class Fabric:
             if int(dut.db_valid.value) and db_ready:
                 db = unpack(db_layout, int(dut.db.value))
                 self.note(("db", db["qpn"], db["pi"]))
+
+
+# context halves that a write replaces
+QPC_WORD_BITS = 512
+QPC_WORD_MASK = (1 << QPC_WORD_BITS) - 1
+QPC_STATE_HALF = (1 << (QPC_WORD_BITS // 2)) - 1
+QPC_SEND_HALF = QPC_WORD_MASK ^ QPC_STATE_HALF
+
+
+def part_code(name):
+    return layouts()[1]["qpc_part_e"][name]
+
+
+def part_mask(code):
+    masks = {
+        part_code("QPC_PART_ALL"): QPC_WORD_MASK,
+        part_code("QPC_PART_SEND"): QPC_SEND_HALF,
+        part_code("QPC_PART_STATE"): QPC_STATE_HALF,
+    }
+    assert code in masks, f"context write with unknown part {code}"
+    return masks[code]
 
 
 EVENT_INPUTS = ("ev_frame", "ev_frame_bytes", "ev_qpc_access", "ev_rec_drop", "cq_adv_valid", "stat_ev")
@@ -862,6 +889,41 @@ async def test_qp_commands(dut):
             ("release", qpn),
         ]
         assert fabric.memory[qpn] == modified
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_modify_keeps_send_half(dut):
+    """A MODIFY writes back only the state half, so a rewind of the send half that
+    lands between its read and its write is kept, and a WRITE replaces the whole word."""
+    apb, fabric = await start(dut, 17)
+    rng = random.Random(17)
+
+    for trial in range(8):
+        qpn = rng.randrange(1024)
+        fabric.read_delay = rng.randint(1, 6)
+        image = rng.getrandbits(QPC_WORD_BITS)
+        for index in range(16):
+            await apb.write(0x0080 + 4 * index, (image >> (32 * index)) & 0xFFFFFFFF)
+        fabric.parts.clear()
+        await run_command(apb, CMD_WRITE, qpn)
+        assert fabric.parts == [part_code("QPC_PART_ALL")], fabric.parts
+        stored = fabric.memory[qpn]
+
+        # the send half changes after the MODIFY has read the word
+        rewound = (rng.getrandbits(QPC_WORD_BITS) & QPC_SEND_HALF) | (stored & QPC_STATE_HALF)
+
+        def rewind(read_qpn, qpn=qpn, rewound=rewound):
+            if read_qpn == qpn:
+                fabric.memory[qpn] = rewound
+
+        fabric.after_read = rewind
+        fabric.parts.clear()
+        new_state = rng.choice((0, 1, 2, 3, 6))
+        await run_command(apb, CMD_MODIFY, qpn, new_state)
+        fabric.after_read = None
+        assert fabric.parts == [part_code("QPC_PART_STATE")], f"trial {trial}: parts {fabric.parts}"
+        assert fabric.memory[qpn] == with_field(rewound, "state", new_state), (
+            f"trial {trial}: MODIFY of QP {qpn} did not keep the rewound send half")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
