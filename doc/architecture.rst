@@ -432,15 +432,16 @@ whatever it replaces.
 +------------------------------+----------------+
 | Context WRITE command        | both           |
 +------------------------------+----------------+
-| MODIFY command               | lower          |
+| MODIFY to INIT, RTR or RTS   | lower          |
 +------------------------------+----------------+
 | Rewind                       | upper          |
 +------------------------------+----------------+
-| Error move                   | both           |
+| Error or reset move          | both           |
 +------------------------------+----------------+
 
-A MODIFY reads the word and writes back only the lower half, because a rewind of the QP can write the send
-state between its read and its write. The checkout buffer holds the current word of every checked-out QP
+A MODIFY to INIT, RTR or RTS reads the word and writes back only the lower half, because a rewind of the QP
+can write the send state between its read and its write. A MODIFY to ERROR or RESET makes no access, and its
+move in the retransmit unit writes the new state after any recovery of the QP that was under way. The checkout buffer holds the current word of every checked-out QP
 (eight entries). A check-in merges the send state into that word and writes it without a second read, any
 other client's access to a checked-out QP is served from the buffer, and a write to a checked-out QP
 replaces the same halves of its entry as of the RAM word. A packet costs one read and one write of the RAM.

@@ -321,7 +321,8 @@ completes with ``pslverr`` and is ignored.
 | 3    | MODIFY  | Sets the QP state to QP_CMD[26:24]. The send state and every other field keep   |
 |      |         | the value that the context holds when the new state is written, so a MODIFY and |
 |      |         | a recovery of the QP (section 10) that meet lose neither the new state nor the  |
-|      |         | rewound send state.                                                             |
+|      |         | rewound send state. The state of a MODIFY to ERROR or RESET is written by its   |
+|      |         | move, after any recovery of the QP under way.                                   |
 +------+---------+---------------------------------------------------------------------------------+
 
 A command holds the QP: the scheduler stops granting it and the command waits until packets already granted
@@ -329,7 +330,9 @@ have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is w
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
 A QP sends only in RTS. As in the InfiniBand state diagram, a QP leaves ERROR only through RESET or a WRITE,
-so software must not MODIFY a QP in ERROR to INIT, RTR or RTS.
+so software must not MODIFY a QP in ERROR to INIT, RTR or RTS. An error move can start whenever a QP in RTS
+has outstanding work, so a MODIFY to INIT, RTR or RTS is meant, like a WRITE, for a QP with no outstanding
+work.
 
 A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
 the command, and the QP stays held until then. The retransmit unit applies the command at the following
@@ -1009,9 +1012,9 @@ WQE completes FLUSHED and nothing is logged.
 
 A retry count that is already zero when a sequence error NAK, a timeout or an implied sequence error is
 accepted moves the QP to error, and otherwise the count is decremented, so ``retry_cnt`` retries are made.
-An RNR retry count of 7 is never decremented. An error move writes state ERROR and clears ``send.replay`` in
-the QP context, and returns the credits from the context's send PSN back to the oldest unacknowledged PSN.
-A reset move writes no QP context.
+An RNR retry count of 7 is never decremented. An error or reset move writes state ERROR or RESET and clears
+``send.replay`` in the QP context, and returns the credits from the context's send PSN back to the oldest
+unacknowledged PSN.
 
 Records and events that find a QP in no state to take them are handled as follows.
 

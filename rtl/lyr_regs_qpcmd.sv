@@ -127,6 +127,15 @@ module lyr_regs_qpcmd
 
   assign rsp_match = qpc_rsp_valid && qpc_rsp.qpn == qpn;
 
+  // The move of a MODIFY to ERROR or RESET writes the new state itself, after
+  // any recovery of the QP that holds the retransmit unit, so the command
+  // makes no context access that such a recovery could overtake.
+  logic is_move;
+  logic [2:0] cfg_state;
+
+  assign is_move   = cmd == QPCMD_MODIFY && (new_state == QPS_ERROR || new_state == QPS_RESET);
+  assign cfg_state = (cmd == QPCMD_MODIFY) ? new_state : work.state;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= CMD_IDLE;
@@ -148,7 +157,9 @@ module lyr_regs_qpcmd
         CMD_HOLD:     state <= CMD_ACK_WAIT;
         CMD_ACK_WAIT: begin
           if (hold_ack_valid && hold_ack_qpn == qpn) begin
-            state <= (cmd == QPCMD_WRITE) ? CMD_WRITE_REQ : CMD_READ_REQ;
+            if (cmd == QPCMD_WRITE) state <= CMD_WRITE_REQ;
+            else if (is_move) state <= CMD_CFG;
+            else state <= CMD_READ_REQ;
           end
         end
         CMD_READ_REQ: if (qpc_req_ready) state <= CMD_READ_WAIT;
@@ -239,7 +250,7 @@ module lyr_regs_qpcmd
     sched_cfg.qpn       = qpn;
     sched_cfg.weight    = work.weight;
     sched_cfg.weight_wr = cmd == QPCMD_WRITE;
-    sched_cfg.blocked   = work.state != QPS_RTS;
+    sched_cfg.blocked   = cfg_state != QPS_RTS;
     sched_cfg_valid     = state == CMD_CFG && !sched_sent;
   end
 
@@ -254,7 +265,7 @@ module lyr_regs_qpcmd
     rtx_cfg.rnr_retry = work.rnr_retry;
     rtx_cfg.max_rd    = work.max_rd;
     rtx_cfg.psn       = work.send.psn;
-    rtx_cfg.state     = work.state;
+    rtx_cfg.state     = cfg_state;
     rtx_cfg_valid     = state == CMD_CFG && !rtx_sent;
   end
 
@@ -272,6 +283,9 @@ module lyr_regs_qpcmd
       qpc_req
   ))
   else $error("lyr_regs_qpcmd: context request changed while stalled");
+  a_move_no_access :
+  assert property (@(posedge clk) disable iff (!rst_n) is_move && state != CMD_IDLE |-> !qpc_req_valid)
+  else $error("lyr_regs_qpcmd: MODIFY of QP %0d to ERROR or RESET accessed the context", qpn);
   a_modify_state_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       qpc_req_valid && qpc_req.op == QPC_WRITE

@@ -89,13 +89,12 @@ module lyr_rtx_recover
   qpc_t                 rsp_word;
   qpc_t                 ctx_word;
   qpc_t                 ctx_rewound;
-  qpc_t                 ctx_error;
+  qpc_t                 ctx_moved;
   rewind_t              rewind;
   rewind_t              rewind_next;
   logic                 is_move;
   logic                 apply_qpc_done;
   logic                 apply_flush_done;
-  logic                 qpc_skip;
   logic                 qpc_next_valid;
   qpc_req_t             qpc_next;
 
@@ -234,19 +233,18 @@ module lyr_rtx_recover
   end
 
   always_comb begin
-    ctx_error             = ctx_word;
-    ctx_error.state       = QPS_ERROR;
-    ctx_error.send.replay = 1'b0;
+    ctx_moved             = ctx_word;
+    ctx_moved.state       = move_reset ? QPS_RESET : QPS_ERROR;
+    ctx_moved.send.replay = 1'b0;
   end
 
   // ===========================================================================
   // Context write and prefetch flush, in either order
   // ===========================================================================
 
-  // A reset move writes no context, because the registers already wrote the
-  // new state and nothing else changes. A rewind writes the send half alone,
-  // so a QP state written meanwhile by the registers is kept.
-  assign qpc_skip = move_reset;
+  // A move writes the QP state, which a MODIFY to ERROR or RESET leaves to it.
+  // A rewind writes the send half alone, so a QP state written meanwhile by a
+  // MODIFY to INIT, RTR or RTS is kept.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +259,7 @@ module lyr_rtx_recover
     end
   end
 
-  assign apply_done = (qpc_skip || apply_qpc_done || (qpc_req_valid && qpc_req_ready))
+  assign apply_done = (apply_qpc_done || (qpc_req_valid && qpc_req_ready))
       && (apply_flush_done || (flush_valid && flush_ready));
 
   // The request is offered from flops one cycle after it is formed, because the
@@ -275,11 +273,11 @@ module lyr_rtx_recover
       qpc_next_valid = !qpc_req_valid;
       qpc_next.op    = QPC_READ;
     end
-    if (step_apply && !apply_qpc_done && !qpc_skip) begin
+    if (step_apply && !apply_qpc_done) begin
       qpc_next_valid = !qpc_req_valid;
       qpc_next.op    = QPC_WRITE;
-      qpc_next.part  = move_error ? QPC_PART_ALL : QPC_PART_SEND;
-      qpc_next.wdata = move_error ? ctx_error : ctx_rewound;
+      qpc_next.part  = is_move ? QPC_PART_ALL : QPC_PART_SEND;
+      qpc_next.wdata = is_move ? ctx_moved : ctx_rewound;
     end
   end
 

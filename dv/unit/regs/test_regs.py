@@ -873,17 +873,18 @@ async def test_qp_commands(dut):
             readback |= (await apb.read(0x0080 + 4 * index)) << (32 * index)
         assert readback == expected
 
-        # MODIFY changes the state field only
+        # MODIFY changes the state field only, and leaves ERROR and RESET to the move
         new_state = rng.choice((0, 3, 6))
         fabric.events.clear()
         await run_command(apb, CMD_MODIFY, qpn, new_state)
-        modified = with_field(expected, "state", new_state)
+        moved = new_state in (0, 6)
+        modified = expected if moved else with_field(expected, "state", new_state)
         rtx = rtx[:-1] + (new_state,)
+        accesses = [] if moved else [("qpc_read", qpn), ("qpc_write", qpn, modified)]
         assert fabric.events == [
             ("hold", qpn),
             ("ack", qpn),
-            ("qpc_read", qpn),
-            ("qpc_write", qpn, modified),
+            *accesses,
             ("sched", qpn, field(image, "weight"), 0, int(new_state != QPS_RTS)),
             rtx,
             ("release", qpn),
@@ -918,7 +919,7 @@ async def test_modify_keeps_send_half(dut):
 
         fabric.after_read = rewind
         fabric.parts.clear()
-        new_state = rng.choice((0, 1, 2, 3, 6))
+        new_state = rng.choice((1, 2, 3))
         await run_command(apb, CMD_MODIFY, qpn, new_state)
         fabric.after_read = None
         assert fabric.parts == [part_code("QPC_PART_STATE")], f"trial {trial}: parts {fabric.parts}"

@@ -1013,14 +1013,13 @@ class Bench:
                 assert timers == [want_timer], f"rewind timers {timers}, expected {want_timer}"
             return
         want_state = QPS_ERROR if outcome.kind == "error" else QPS_RESET
+        assert len(writes) == 1, f"{outcome.kind} move without one QP context write"
+        want = field_set(field_set(context, STATE, want_state), SEND_REPLAY, 0)
+        assert writes[0][1] == want, f"{outcome.kind} move wrote more than the state"
         if outcome.kind == "error":
-            assert len(writes) == 1, "error move without one QP context write"
-            want = field_set(field_set(context, STATE, QPS_ERROR), SEND_REPLAY, 0)
-            assert writes[0][1] == want, "error move wrote more than the state"
             assert flushes == [(qpn, outcome.idx, FLUSH_ERROR)], f"error flush {flushes}"
             assert blocks == [(qpn, 0, 1), (qpn, 1, 0)], f"error blocks {blocks}"
         else:
-            assert not writes, "reset move wrote the QP context"
             assert len(flushes) == 1 and flushes[0][2] == FLUSH_RESET, f"reset flush {flushes}"
             assert blocks == [(qpn, 0, 1), (qpn, 0, 0)], f"reset blocks {blocks}"
         assert timers == [(qpn, TMR_DISARM, 0)], f"move timers {timers}"

@@ -80,11 +80,11 @@ class PartBench(Bench):
 
 
 def check_parts(bench):
-    """A rewind writes the send half and leaves the lower half, an error move writes both."""
+    """A rewind writes the send half and leaves the lower half, an error or reset move writes both."""
     for qpn, part, old, new in bench.parts:
         state = new & 0x7
-        if state == QPS_ERROR and old & 0x7 != QPS_ERROR:
-            assert part == QPC_PART_ALL, f"QP {qpn}: error move names part {part}"
+        if part == QPC_PART_ALL:
+            assert state in (QPS_ERROR, QPS_RESET), f"QP {qpn}: whole word written in state {state}"
         else:
             assert part == QPC_PART_SEND, f"QP {qpn}: rewind names part {part}"
             assert new & LOWER_HALF == old & LOWER_HALF, f"QP {qpn}: rewind changes the lower half"
