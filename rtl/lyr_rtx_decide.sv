@@ -177,6 +177,8 @@ module lyr_rtx_decide
   logic             ctx_rsp;
   logic             search_done;
   logic             apply_done;
+  logic [PSN_W-1:0] nak_plus;
+  logic [PSN_W-1:0] nak_walk;
 
   // ===========================================================================
   // Bound stage
@@ -193,6 +195,8 @@ module lyr_rtx_decide
       .c_known          (c_known),
       .row_rdata        (row_rdata),
       .ack_cancel       (ack_cancel),
+      .nak_plus         (nak_plus),
+      .nak_walk         (nak_walk),
       .finish_go        (finish_go),
       .fin_done         (fin_done),
       .fin_key          (fin_key),
@@ -242,11 +246,10 @@ module lyr_rtx_decide
   always_comb begin
     unique case (rec_kind)
       REC_SEQ: begin
-        rec_drop = state_drop || row_w.empty || !nak_window || row_w.retry.rnr_wait
+        rec_drop = state_drop || !nak_window || row_w.retry.rnr_wait
             || row_w.retry.nak_valid && row_w.retry.nak_psn == rec_psn;
       end
-      REC_RNR, REC_FATAL:
-      rec_drop = state_drop || row_w.empty || !nak_window || row_w.retry.rnr_wait;
+      REC_RNR, REC_FATAL: rec_drop = state_drop || !nak_window || row_w.retry.rnr_wait;
       REC_IMPLIED:
       rec_drop = state_drop || row_w.empty || row_w.mode.run.ignore || row_w.retry.rnr_wait;
       REC_RD_ERR: rec_drop = state_drop;
@@ -375,6 +378,18 @@ module lyr_rtx_decide
     if (state == ST_DECIDE) begin
       rel_psn      <= clamped ? rel_live_less : rel_psn_raw;
       rel_psn_plus <= clamped ? rel_live : rel_plus_raw;
+    end
+  end
+
+  // A NAK that passes its check leaves its acknowledged end, cut or not, for
+  // its recovery job. Only one NAK passes at a time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_plus <= '0;
+      nak_walk <= '0;
+    end else if (nak_pass) begin
+      nak_plus <= walk_psn_plus;
+      nak_walk <= psn_minus(walk_psn_plus, PSN_W'(1), 1'b0);
     end
   end
 
@@ -550,6 +565,23 @@ module lyr_rtx_decide
   a_enter_kept :
   assert property (@(posedge clk) disable iff (!rst_n) enter_ack |-> !ack_cancel)
   else $error("lyr_rtx_decide: ACK record of QP %0d cancelled as it entered the walk", b_rec.qpn);
+
+  // the recovery job of a NAK takes the end that its check left
+  logic nak_checked;
+  logic b_nak_job;
+
+  assign b_nak_job = b_rec.job == JOB_REC
+      && (b_rec.kind == REC_SEQ || b_rec.kind == REC_RNR || b_rec.kind == REC_FATAL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nak_checked <= 1'b0;
+    else if (nak_pass) nak_checked <= 1'b1;
+    else if (handoff && b_nak_job) nak_checked <= 1'b0;
+  end
+
+  a_nak_job_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff && b_nak_job |-> nak_checked)
+  else $error("lyr_rtx_decide: recovery of a NAK of QP %0d without its check", b_rec.qpn);
 
   // records of one QP reach the walk in pick order, after the last one's finish
   a_qp_order :

@@ -198,6 +198,7 @@ class QpModel:
         self.ignore = False
         self.horizon = 0
         self.live = psn
+        self.nak_cut = psn
 
 
 class Outcome:
@@ -363,10 +364,16 @@ class TrackingModel:
             self.drops += 1
             self.drop_state += 1
             return False
-        if not qp.messages or not self.in_window(qp, psn) or qp.rnr_wait:
+        if not self.in_window(qp, psn) or qp.rnr_wait:
             self.drops += 1
             return False
         return True
+
+    def live_cut(self, qp, psn):
+        """During a replay a NAK acknowledges nothing at or past the live PSN."""
+        if qp.replay and psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
+            return qp.live
+        return psn
 
     def ack_before(self, qp, psn):
         """A NAK's acknowledgement of the PSNs before p. Returns True if it passed a missing response."""
@@ -387,6 +394,7 @@ class TrackingModel:
         if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
             self.drops += 1
             return True
+        qp.nak_cut = self.live_cut(qp, psn)
         return False
 
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
@@ -403,34 +411,33 @@ class TrackingModel:
                 self.drops += 1
                 return Outcome("drop", qpn)
             self.naks += 1
-            bound = psn
-            if qp.replay and psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
-                bound = qp.live
+            # the recovery acknowledges no further than the check did
+            bound = self.live_cut(qp, qp.nak_cut)
             if self.ack_before(qp, bound):
                 if qp.ignore:
                     return Outcome("drop", qpn)
                 return self.implied_error(qp, live_psn, pmtu, wqe_of_ctx, posted)
             if syndrome >> 5 == 1:
                 if qp.rnr_left == 0:
-                    return self.to_error(qp, CST_RNR_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
-                                         psn, live_psn, wqe_of_ctx, posted)
+                    return self.to_error(qp, CST_RNR_EXCEEDED, self.oldest(qp, wqe_of_ctx),
+                                         syndrome, psn, live_psn, wqe_of_ctx, posted)
                 if qp.rnr_left != 7:
                     qp.rnr_left -= 1
-                outcome = self.rewind(qp, live_psn, pmtu)
+                outcome = self.rewind(qp, live_psn, pmtu, wqe_of_ctx=wqe_of_ctx)
                 qp.rnr_wait = True
                 outcome.rnr_code = syndrome & 0x1F
                 return outcome
             if syndrome == SYN_NAK_SEQ:
                 if qp.retry_left == 0:
-                    return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, syndrome,
-                                         qp.una, live_psn, wqe_of_ctx, posted)
+                    return self.to_error(qp, CST_RETRY_EXCEEDED, self.oldest(qp, wqe_of_ctx),
+                                         syndrome, qp.una, live_psn, wqe_of_ctx, posted)
                 qp.retry_left -= 1
-                outcome = self.rewind(qp, live_psn, pmtu)
+                outcome = self.rewind(qp, live_psn, pmtu, wqe_of_ctx=wqe_of_ctx)
                 qp.nak_psn = psn
                 return outcome
             code = syndrome & 0x1F
             status = {2: CST_REMOTE_ACCESS, 3: CST_REMOTE_OP}.get(code, CST_REMOTE_INVALID)
-            return self.to_error(qp, status, qp.messages[0].wqe_idx, syndrome, psn, live_psn,
+            return self.to_error(qp, status, self.oldest(qp, wqe_of_ctx), syndrome, psn, live_psn,
                                  wqe_of_ctx, posted)
         if kind == "rd_err":
             if qp is None or qp.state != QPS_RTS:
@@ -453,7 +460,8 @@ class TrackingModel:
                 return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
                                      live_psn, wqe_of_ctx, posted, timeout=True)
             qp.retry_left -= 1
-            outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
+            outcome = self.rewind(qp, live_psn, pmtu, start_replay=True,
+                                  wqe_of_ctx=wqe_of_ctx)
             outcome.timeout = True
             return outcome
         if kind == "to_error":
@@ -474,17 +482,23 @@ class TrackingModel:
         qp.replay = qp.ignore = False
         return Outcome("reset", qpn, discarded=discarded)
 
+    @staticmethod
+    def oldest(qp, wqe_of_ctx):
+        """WQE of the oldest tracked message, or the send state's with nothing tracked."""
+        return qp.messages[0].wqe_idx if qp.messages else wqe_of_ctx
+
     def implied_error(self, qp, live_psn, pmtu, wqe_of_ctx, posted):
         """A sequence error at the expected response: a rewind that starts a replay."""
         if qp.retry_left == 0:
             return self.to_error(qp, CST_RETRY_EXCEEDED, qp.messages[0].wqe_idx, 0, qp.una,
                                  live_psn, wqe_of_ctx, posted)
         qp.retry_left -= 1
-        outcome = self.rewind(qp, live_psn, pmtu, start_replay=True)
+        outcome = self.rewind(qp, live_psn, pmtu, start_replay=True,
+                              wqe_of_ctx=wqe_of_ctx)
         outcome.implied = True
         return outcome
 
-    def rewind(self, qp, live_psn, pmtu, start_replay=False):
+    def rewind(self, qp, live_psn, pmtu, start_replay=False, wqe_of_ctx=0):
         """Go back to the oldest unacknowledged PSN. The head stays if the rewind lands inside it."""
         replay_write = start_replay or qp.replay
         if replay_write:
@@ -497,7 +511,8 @@ class TrackingModel:
             qp.ignore = True
         qp.live = qp.una
         rewind = qp.una
-        head = qp.messages[0]
+        # with nothing tracked the send state already stands at the rewind PSN
+        head = qp.messages[0] if qp.messages else Message(wqe_of_ctx, 0, 0, rewind, rewind, 1)
         offset = psn_diff(rewind, head.first)
         self.in_use -= len(qp.messages)
         if offset:
