@@ -902,7 +902,9 @@ the block follows.
   rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
   ends when the oldest unacknowledged PSN reaches the horizon. During a replay no ACK, NAK or READ_RSP
   record acknowledges a PSN at or past the live PSN, a READ_RSP at or past it is dropped, and the window of
-  section 9.4 runs at least to the PSN before the horizon.
+  section 9.4 runs at least to the PSN before the horizon, also while nothing is tracked. A NAK in that
+  window is therefore acted on with an empty list, and a remote error NAK then takes the WQE that starts at
+  the live PSN as its cause.
 - During a replay a Read request that starts before the horizon asks for exactly one response.
 - A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
@@ -1021,7 +1023,9 @@ An implied sequence error counts once in CNT_NAK_SEQ, whether an ACK, a READ_RSP
 NAK that raises one is not counted by its own kind. While out-of-order records are ignored after an implied sequence
 error or a timeout, such a record still acknowledges the PSNs before the incomplete Read and has no other
 effect. During a replay an ACK or NAK past the live PSN is cut back to it, and an ACK left with nothing to
-acknowledge is not counted as a drop. A READ_RSP at or past the live PSN is dropped and counted in
+acknowledge is not counted as a drop. The recovery of a NAK acknowledges no further than its check did, so a
+NAK cut back at its check stays cut although the live PSN has moved on before its recovery, and a rewind in
+between cuts it back further. A READ_RSP at or past the live PSN is dropped and counted in
 CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so

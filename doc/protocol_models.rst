@@ -587,7 +587,7 @@ become duplicates at the responder. During a replay the following rules apply.
   dropped.
 - The acknowledgement window runs at least to the PSN before the horizon.
 
-Outside a replay no record can name a PSN past the live one. Each of these rules was needed (section 4).
+Each of these rules was needed (section 4).
 
 5.2 Repeated Read requests
 --------------------------
