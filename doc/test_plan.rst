@@ -201,6 +201,27 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_cover::test_stale_response_after_replay`` | a stale Read response ignored after a replay     |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::test_reordered_nak_pair`` | a sequence error NAK 1 to 100 cycles after       |
+|                                                        | another at the PSN before it, credits back once  |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::``                        | ACKs past the live PSN of a Write still being    |
+| ``test_ack_past_live_unsent``                          | sent, cut back to it                             |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::``                        | MODIFY to ERROR and to RESET written around the  |
+| ``test_modify_meets_timeout``                          | first ACK timeout rewind, credits back once      |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::test_modify_after_rnr``   | MODIFY to ERROR and to RESET 0 to 58 cycles      |
+|                                                        | after an RNR NAK rewind, credits back once       |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::``                        | MODIFY to RTS around a timeout rewind, which the |
+| ``test_modify_rts_meets_timeout``                      | QP keeps                                         |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::``                        | a remote access error NAK around the first ACK   |
+| ``test_access_nak_meets_timeout``                      | timeout, status, syndrome and error log          |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_recovery_meets::``                        | a sequence error NAK at the live PSN during a    |
+| ``test_sequence_nak_during_replay``                    | replay, with nothing tracked there               |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
 |                                                        | PSLVERR, interrupts, counters, error log, the    |
 |                                                        | first access after reset                         |
@@ -531,6 +552,9 @@ the record, which the block must take as well.
 | ``ack.duplicate``                  | an ACK at an acknowledged PSN is dropped                   | record     |
 +------------------------------------+------------------------------------------------------------+------------+
 | ``ack.outside_window``             | an ACK or NAK past the window is dropped                   | record     |
++------------------------------------+------------------------------------------------------------+------------+
+| ``ack.past_live``                  | outside a replay an ACK or a sequence error NAK at or past | record     |
+|                                    | the live PSN is cut back to it                             |            |
 +------------------------------------+------------------------------------------------------------+------------+
 | ``ack.drop_state``                 | an ACK, NAK or READ_RSP of a QP not in RTS is dropped      | record     |
 +------------------------------------+------------------------------------------------------------+------------+

@@ -137,6 +137,7 @@ POINTS = (
     "ack.coalesced",
     "ack.duplicate",
     "ack.outside_window",
+    "ack.past_live",
     "ack.drop_state",
     "record.backpressure",
     "record.unknown_type",
@@ -370,8 +371,8 @@ class Sampler:
         elif action == "drop_live":
             self.hit("replay.drop_live")
 
-        if action == "clamped" or action == "ack" and replay and is_ack and not before(record.psn, live):
-            self.hit("replay.clamp")
+        if action == "clamped" or action == "ack" and is_ack and not before(record.psn, live):
+            self.hit("replay.clamp" if replay else "ack.past_live")
 
         # a sequence error that lands after the first PSN of a message
         if action in ("rewind", "implied"):

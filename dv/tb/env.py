@@ -674,6 +674,8 @@ class Env:
         if action == "ack" and self.model.is_ack(record):
             # the block may clamp at a live PSN that is further than the wire shows
             acked = max(acked, psn_diff(record.psn, state.config.psn))
+        elif action == "clamped":
+            acked = max(acked, psn_diff(record.psn, state.config.psn) - 1)
         state.acked_position = max(state.acked_position, acked)
         if record.rtype == L.REC_READ_RSP:
             state.read_reported.add(psn_diff(record.psn, state.config.psn))

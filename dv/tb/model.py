@@ -316,6 +316,8 @@ class QpModel:
     most_reads: int = 0
     acked_at_modify: set = field(default_factory=set)   # WQEs that may complete SUCCESS or FLUSHED
     read_error: tuple = None                            # (WQE index, log PSN) of a report not yet moved
+    late_rewind: tuple = None                           # (wire PSN, NAK PSN) of a cut NAK that may still rewind
+    restart_low: int = None                             # oldest PSN a timeout just before the error move names
 
 
 @dataclass
@@ -470,6 +472,10 @@ class RequesterModel:
                 return [f"QP {qpn}: request {packet.describe()} {cycle - qp.error_cycle} cycles after its error move"]
             if qp.rewind_psn is not None and packet.psn == qp.rewind_psn:
                 self._rewind(qp)
+            elif self._timeout_before_error(qp, packet.psn, cycle):
+                qp.rewind_psn, qp.rewind_kind = packet.psn, "timeout"
+                qp.restart_low = None
+                self._rewind(qp)
             elif packet.psn != qp.next_psn:
                 return [f"QP {qpn}: request {packet.describe()} after its error move does not continue at "
                         f"0x{qp.next_psn:06x}"]
@@ -480,6 +486,11 @@ class RequesterModel:
             self._rewind(qp)
         elif qp.rewind_psn is not None:
             qp.sent_after_nak += 1
+        elif self.late_restart(qp, packet.psn):
+            self._start_rewind(qp, packet.psn, "seq")
+            qp.copy_psn = packet.psn
+            qp.late_rewind = None
+            self._rewind(qp)
         elif packet.psn != qp.next_psn and self.timeout_possible(qp, packet.psn):
             timing += self._timeout(qp, cycle)
 
@@ -590,7 +601,16 @@ class RequesterModel:
         size = psn_diff(self._live(qp), qp.una)
         if qp.replay:
             size = max(size, psn_diff(qp.horizon, qp.una))
+        if qp.requests:
+            size = max(size, psn_diff(self._message_end(qp, qp.requests[-1]), qp.una))
         return size if size < PSN_MOD // 2 else 0
+
+    def _message_end(self, qp, message):
+        """The PSN after the last one of a message, which is tracked from its first packet on."""
+        if message.is_read or message.posted is None:
+            return psn_add(message.last_psn, 1)
+        count = packet_count(message.posted.wqe.message_length, qp.config.mtu)
+        return psn_add(message.first_psn, count)
 
     def _in_window(self, qp, psn):
         return psn_diff(psn, qp.una) < self._window(qp)
@@ -607,13 +627,14 @@ class RequesterModel:
 
     def _acknowledge(self, qp, upto, cycle, reload):
         """Acknowledge every PSN before upto. Returns True if new PSNs were acknowledged."""
-        if qp.replay:
-            live = self._live(qp)
-            if before(live, upto):
-                upto = live
+        live = self._live(qp)
+        if before(live, upto):
+            upto = live
         if not before(qp.una, upto):
             return False
         qp.una = upto
+        if qp.late_rewind is not None and before(qp.late_rewind[1], upto):
+            qp.late_rewind = None
         qp.copy_psn = None
         if reload:
             qp.retry_left = qp.config.retry_cnt
@@ -645,16 +666,24 @@ class RequesterModel:
             self.counts["ack_drop_window"] += 1
             return "drop_window"
 
-        # during a replay nothing at or past the live PSN is acknowledged
+        # nothing at or past the live PSN is acknowledged. The block's live PSN can be ahead of
+        # the wire, so a sequence NAK cut back here may still rewind to its own PSN.
         live = self._live(qp)
-        if qp.replay and not before(psn, live):
+        if not before(psn, live):
             if is_read_rsp:
                 self.counts["ack_drop_window"] += 1
                 return "drop_live"
             if is_nak and record.syndrome == SYN_SEQ:
+                if qp.copy_psn == psn and not qp.replay:
+                    qp.copies.append(psn)
+                    self.counts["ack_drop_window"] += 1
+                    return "copy"
                 self._acknowledge(qp, live, cycle, reload=False)
                 self.counts["nak_seq"] += 1
+                qp.late_rewind = (live, psn)
                 return "clamped"
+            if is_nak:
+                psn = live
 
         # a record that passes a missing Read response
         expected = self._expected_response(qp)
@@ -692,11 +721,13 @@ class RequesterModel:
             qp.copy_psn = psn
             return "rewind"
         if record.syndrome in NAK_STATUS:
+            una = qp.una
             self._acknowledge(qp, psn, cycle, reload=False)
             self.counts[NAK_COUNTER[record.syndrome]] += 1
             self.interrupts |= INT_NAK
             holder = self._holder(qp, psn)
             self._error(qp, NAK_STATUS[record.syndrome], holder, record.syndrome, psn, cycle)
+            qp.restart_low = una
             return "error"
         return "unknown"
 
@@ -761,6 +792,13 @@ class RequesterModel:
         expected.clear()
         expected.extend(kept)
 
+    def _timeout_before_error(self, qp, psn, cycle):
+        """A restart of a QP in error that an ACK timeout rewind taken just before the move explains.
+        The rewind names the oldest unacknowledged PSN as of before the record that moved the QP."""
+        if qp.restart_low is None or cycle is None or cycle < qp.timer_floor or psn == qp.next_psn:
+            return False
+        return psn_diff(psn, qp.restart_low) <= psn_diff(qp.una, qp.restart_low)
+
     def timeout_possible(self, qp, psn):
         return qp.state == QPS_RTS and psn == qp.una and psn_diff(qp.next_psn, qp.una) != 0
 
@@ -793,7 +831,15 @@ class RequesterModel:
             return False
         if qp.rewind_psn is not None:
             return psn == qp.rewind_psn
-        return self.timeout_possible(qp, psn)
+        return self.late_restart(qp, psn) or self.timeout_possible(qp, psn)
+
+    def late_restart(self, qp, psn):
+        """A restart that a cut sequence NAK explains: the block cuts it at its own live PSN, which
+        lies between the wire's and the NAK's."""
+        if qp.late_rewind is None or not before(psn, qp.next_psn):
+            return False
+        low, high = qp.late_rewind
+        return psn_diff(psn, low) <= psn_diff(high, low)
 
     def _rewind(self, qp):
         psn = qp.rewind_psn
@@ -869,6 +915,7 @@ class RequesterModel:
         qp.rewind_kind = None
         qp.replay = False
         qp.ignoring = False
+        qp.restart_low = qp.una
         expected = self.expected_completions[qpn]
         expected.clear()
         for posted in qp.order:
