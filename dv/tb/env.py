@@ -621,7 +621,7 @@ class Env:
         if packet.opcode in REQUEST_OPCODES:
             self.request_frames += 1
             state = self.qps[qpn]
-            restart = self.model.is_restart(qpn, packet.psn)
+            restart = self.model.is_restart(qpn, packet.psn, start_cycle)
             if packet.psn != state.wire_psn and not restart:
                 self.checker.fault(
                     f"QP {qpn}: wire PSN 0x{packet.psn:06x} after 0x{psn_add(state.wire_psn, -1):06x}, "

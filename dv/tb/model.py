@@ -825,12 +825,14 @@ class RequesterModel:
         self._rewind(qp)
         return faults
 
-    def is_restart(self, qpn, psn):
+    def is_restart(self, qpn, psn, cycle=None):
         qp = self.qps.get(qpn)
         if qp is None:
             return False
         if qp.rewind_psn is not None:
             return psn == qp.rewind_psn
+        if qp.state == QPS_ERROR:
+            return self._timeout_before_error(qp, psn, cycle)
         return self.late_restart(qp, psn) or self.timeout_possible(qp, psn)
 
     def late_restart(self, qp, psn):

@@ -317,12 +317,12 @@ async def test_modify_rts_meets_timeout(dut):
 
 @cocotb.test()
 async def test_access_nak_meets_timeout(dut):
-    """A remote access error NAK at PSN 1 is accepted from 216 to 264 cycles after the first
+    """A remote access error NAK at PSN 1 is accepted from 150 to 255 cycles after the first
     packet, around the first ACK timeout. Whichever acts first, the Send completes with
     REMOTE_ACCESS_ERROR and syndrome 0x62, the Write is flushed and error log 2 names the QP. The
     PSN logged is 1, or 0 when the timeout came first and the NAK was cut back to the live PSN."""
     env = await timed_env(dut, 1440)
-    offsets = range(216, 265, 4)
+    offsets = range(150, 256, 7)
     qpns = [FIRST_QP + k for k in range(len(offsets))]
     for qpn in qpns:
         await manual_qp(env, qpn, timeout=TIMEOUT_CODE)
