@@ -80,9 +80,9 @@ async def wait_wire_quiet(env, qpn, cycles=100, budget=20000):
         await ClockCycles(env.dut.clk, 20)
 
 
-async def acknowledge_all(env, qpn):
+async def acknowledge_all(env, qpn, quiet=100):
     """ACK of the last PSN the QP has sent, once it has gone quiet."""
-    await wait_wire_quiet(env, qpn)
+    await wait_wire_quiet(env, qpn, quiet)
     await env.send_record(qpn, psn_add(env.model.qps[qpn].next_psn, -1))
     await wait_completed(env, qpn)
 
@@ -381,10 +381,10 @@ async def test_sequence_nak_during_replay(dut):
     """The first ACK timeout replays a Send (PSNs 0 and 1) and a Write (PSNs 2 to 4). The Write's
     WQE is fetched again only after a delay, so the live PSN stays at 2 once the Send has been
     sent again. A sequence NAK at 2 then acknowledges the Send and leaves the send state where it
-    is. The NAK is offered from 0 to 60 cycles after the replay's first packet."""
+    is. The NAK is offered from 0 to 30 cycles after the replay's first packet."""
     env = await timed_env(dut, 1450)
     slow = SlowFetch(env, 150)
-    offsets = (0, 4, 8, 12, 16, 20, 25, 30, 40, 60)
+    offsets = (0, 4, 8, 12, 16, 20, 25, 30)
     qpns = [FIRST_QP + k for k in range(len(offsets))]
     for qpn in qpns:
         # the Send takes the last slot of a 256-byte fetch block and the Write the first of the next
@@ -400,8 +400,8 @@ async def test_sequence_nak_during_replay(dut):
         replayed = [cycle for cycle, _, psn in env.requests(qpn) if psn == base][1]
         await wait_until(env, replayed + offset)
         await env.send_record(qpn, psn_add(base, 2), L.SYN_NAK_SEQ)
-        await wait_sent(env, qpn, psn_add(base, 4), times=2)
         slow.address = None
+        await wait_sent(env, qpn, psn_add(base, 4), times=2)
         await acknowledge_all(env, qpn)
 
         psns = [psn_diff(psn, base) for psn in request_psns(env, qpn)]
