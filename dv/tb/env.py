@@ -621,7 +621,7 @@ class Env:
         if packet.opcode in REQUEST_OPCODES:
             self.request_frames += 1
             state = self.qps[qpn]
-            restart = self.model.is_restart(qpn, packet.psn)
+            restart = self.model.is_restart(qpn, packet.psn, start_cycle)
             if packet.psn != state.wire_psn and not restart:
                 self.checker.fault(
                     f"QP {qpn}: wire PSN 0x{packet.psn:06x} after 0x{psn_add(state.wire_psn, -1):06x}, "
@@ -674,6 +674,8 @@ class Env:
         if action == "ack" and self.model.is_ack(record):
             # the block may clamp at a live PSN that is further than the wire shows
             acked = max(acked, psn_diff(record.psn, state.config.psn))
+        elif action == "clamped":
+            acked = max(acked, psn_diff(record.psn, state.config.psn) - 1)
         state.acked_position = max(state.acked_position, acked)
         if record.rtype == L.REC_READ_RSP:
             state.read_reported.add(psn_diff(record.psn, state.config.psn))
