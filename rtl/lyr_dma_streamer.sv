@@ -299,7 +299,7 @@ module lyr_dma_streamer
           drop_qpn     <= cand_qpn;
           drop_wqe_idx <= cand_wqe_idx;
           drop_report  <= cand_failed && !cand_poisoned && !cand_is_rsp;
-          drop_spread  <= cand_failed && !cand_poisoned;
+          drop_spread  <= cand_failed && !cand_poisoned && !cand_is_rsp;
           drop_inline  <= cand_inline;
           drop_reads   <= cand_reads;
           discard_left <= cand_last_chunk;

@@ -181,8 +181,9 @@ module lyr_dma_tracker
     end
   end
 
-  assign acc_poisoned = poison_valid && poison_qpn == acc_qpn
-      || !acc_is_rsp && (qp_halted[acc_qpn] || poison_halt && poison_qpn == acc_qpn);
+  // responses are never withheld
+  assign acc_poisoned = !acc_is_rsp && (qp_halted[acc_qpn]
+      || (poison_valid || poison_halt) && poison_qpn == acc_qpn);
 
   // per-slot state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +224,7 @@ module lyr_dma_tracker
           if (slot_issue[slot]) pkt_reads[slot] <= pkt_reads[slot] + 1'b1;
           if (slot_return[slot]) pkt_returned[slot] <= pkt_returned[slot] + 1'b1;
           if (fail_valid && fail_slot == PKT_W'(slot)) pkt_failed[slot] <= 1'b1;
-          if (poison_valid && pkt_valid[slot] && pkt_qpn[slot] == poison_qpn) begin
+          if (poison_valid && pkt_valid[slot] && !pkt_is_rsp[slot] && pkt_qpn[slot] == poison_qpn) begin
             pkt_poisoned[slot] <= 1'b1;
           end
           if (pkt_done && head == PKT_W'(slot)) pkt_valid[slot] <= 1'b0;
@@ -258,7 +259,7 @@ module lyr_dma_tracker
     logic  poison_hit;
     logic  beats_in;
     logic  reads_in;
-    poison_hit      = poison_valid && pkt_valid[slot] && pkt_qpn[slot] == poison_qpn;
+    poison_hit      = poison_valid && pkt_valid[slot] && !pkt_is_rsp[slot] && pkt_qpn[slot] == poison_qpn;
     beats_in        = !pkt_inline[slot] || beats > (BEAT_W + 1)'(pkt_last_chunk[slot]);
     reads_in        = pkt_returned[slot] == pkt_reads[slot];
     view.ready      = pkt_valid[slot] && pkt_complete[slot] && reads_in && beats_in;

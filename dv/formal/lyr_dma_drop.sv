@@ -190,7 +190,7 @@ module lyr_dma_drop
           state       <= ST_DROP;
           drop_inline <= cand_inline;
           drop_report <= cand_failed && !cand_poisoned && !cand_is_rsp;
-          drop_spread <= cand_failed && !cand_poisoned;
+          drop_spread <= cand_failed && !cand_poisoned && !cand_is_rsp;
           drop_reads  <= cand_reads;
           drop_qpn    <= cand_qpn;
         end else begin

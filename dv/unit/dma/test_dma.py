@@ -201,17 +201,15 @@ class Workload:
 
 
 def mark_drops(packets, halted):
-    """A failed packet drops itself and every later packet of its QP in the same batch. A failed
-    request also halts its QP: its later request packets are dropped until the QP restarts."""
-    failed_qps = set()
+    """A failed packet is dropped. A failed request also halts its QP: its later request packets
+    are dropped until the QP restarts. Response packets are dropped only for their own failure."""
     for packet in packets:
         packet.failed = any(error is not None for _, _, _, error in packet.reads)
-        if packet.qpn in failed_qps or packet.qpn in halted and not packet.is_rsp:
+        if packet.qpn in halted and not packet.is_rsp:
             packet.dropped = True
             packet.failed = False
         elif packet.failed:
             packet.dropped = True
-            failed_qps.add(packet.qpn)
             if not packet.is_rsp:
                 halted.add(packet.qpn)
     return [(p.qpn, p.wqe_idx) for p in packets if p.failed and not p.is_rsp]
@@ -638,7 +636,8 @@ async def test_inline_trickle(dut):
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_read_errors(dut):
-    """Error responses: one drop beat per failed packet, later packets of the QP dropped too."""
+    """Error responses: one drop beat per failed packet, later request packets of the QP dropped
+    too."""
     env = DmaEnv(dut, 23)
     busy_channels(env)
     env.gate_reads = True
@@ -708,6 +707,48 @@ async def test_failed_qp_halt(dut):
     await env.drain()
     assert not any(p.dropped for p in again)
     assert len(env.errors) == 1
+
+
+def fail_read(packet, index, beat=0):
+    addr, size, lkey, _ = packet.reads[index]
+    packet.reads[index] = (addr, size, lkey, beat)
+
+
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
+async def test_failed_response_alone(dut):
+    """A failed Read response packet is dropped alone: later responses and requests of its QP
+    are sent, nothing is reported, and a failed request leaves the QP's responses alone."""
+    env = DmaEnv(dut, 29)
+    await env.reset()
+
+    # two four-packet Read responses, the last packet of the first one fails
+    responses = [env.work.sgl_packet(5, [256], is_rsp=True, aligned=True) for _ in range(8)]
+    fail_read(responses[3], 0, 3)
+    env.submit(responses)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in responses] == [False] * 3 + [True] + [False] * 4
+
+    # a response whose read fails late, and a request of the QP behind it
+    env.latency = (400, 400)
+    slow = env.work.sgl_packet(6, [200], is_rsp=True)
+    fail_read(slow, 0)
+    write = env.work.sgl_packet(6, [200])
+    env.submit([slow, write])
+    await env.run()
+    await env.drain()
+    assert slow.dropped and not write.dropped and not env.halted
+
+    # a failed request of a QP, then Read responses of the same QP
+    env.latency = (1, 40)
+    request = env.work.sgl_packet(8, [300])
+    fail_read(request, 0)
+    later = [env.work.sgl_packet(8, [size], is_rsp=True) for size in (100, 256, 40)]
+    env.submit([request] + later)
+    await env.run()
+    await env.drain()
+    assert request.dropped and not any(p.dropped for p in later)
+    assert env.errors == [(8, request.wqe_idx)]
 
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
