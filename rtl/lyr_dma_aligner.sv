@@ -176,9 +176,17 @@ module lyr_dma_aligner
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // a packet without payload is one empty chunk, passed on as one empty last beat
+  logic out_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_empty <= 1'b0;
+    else if ((flush_pending && out_free) || emit) out_empty <= emit && !in_drop && in_count == '0;
+  end
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_drop |-> in_count != '0 && in_count <= BEAT_BYTES)
+      in_valid && !in_drop |-> in_count <= BEAT_BYTES && (in_count != '0 || in_sop && in_eop))
   else $error("lyr_dma_aligner: chunk byte count out of range");
 
   a_in_stable :
@@ -196,7 +204,8 @@ module lyr_dma_aligner
   else $error("lyr_dma_aligner: payload beat changed while stalled");
 
   a_keep_present :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out.drop |-> out.keep != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out.drop |-> (out.keep == '0) == out_empty && (!out_empty || out.last))
   else $error("lyr_dma_aligner: payload beat without bytes");
 
   a_drop_alone :

@@ -44,6 +44,7 @@ module lyr_dma_issue
     output logic              acc_first,
     output logic              acc_last,
     output logic              acc_inline,
+    output logic              acc_empty,
     output logic [LANE_W-1:0] acc_lane,
     output logic [ QPN_W-1:0] acc_qpn,
     output logic [WIDX_W-1:0] acc_wqe_idx,
@@ -88,6 +89,7 @@ module lyr_dma_issue
   // accept cycle hands settled values to the tag, region and slot tables.
   typedef struct packed {
     dma_cmd_t          cmd;
+    logic              empty;
     logic [LANE_W-1:0] start;
     logic [BEAT_W-1:0] last_beat;
     logic [BEAT_W-1:0] last_chunk;
@@ -101,12 +103,15 @@ module lyr_dma_issue
   entry_t              entry;
   logic                entry_ready;
 
-  // inline payload is at most 224 bytes, so pay_len fits the read length field
+  // Inline payload is at most 224 bytes, so pay_len fits the read length
+  // field. An inline command of no bytes stands for a packet without payload,
+  // and its geometry is not used.
   assign size_m1  = (dma_cmd.is_inline ? SIZE_W'(dma_cmd.pay_len) : dma_cmd.len) - 1'b1;
   assign span_end = SIZE_W'(dma_cmd.addr[LANE_W-1:0]) + size_m1;
 
   always_comb begin
     in_entry.cmd        = dma_cmd;
+    in_entry.empty      = dma_cmd.is_inline && dma_cmd.pay_len == '0;
     in_entry.start      = dma_cmd.is_inline ? '0 : dma_cmd.addr[LANE_W-1:0];
     in_entry.last_beat  = BEAT_W'(span_end >> LANE_W);
     in_entry.last_chunk = size_m1[LANE_W+:BEAT_W];
@@ -129,6 +134,7 @@ module lyr_dma_issue
   assign acc_first      = entry.cmd.first;
   assign acc_last       = entry.cmd.last;
   assign acc_inline     = entry.cmd.is_inline;
+  assign acc_empty      = entry.empty;
   assign acc_lane       = entry.cmd.lane;
   assign acc_qpn        = entry.cmd.qpn;
   assign acc_wqe_idx    = entry.cmd.wqe_idx;
@@ -351,8 +357,8 @@ module lyr_dma_issue
   a_inline_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_cmd_valid && dma_cmd.is_inline |->
-      dma_cmd.first && dma_cmd.last && dma_cmd.pay_len != '0 && dma_cmd.pay_len <= 13'd224)
-  else $error("lyr_dma_issue: inline command must be a whole packet of 1 to 224 bytes");
+      dma_cmd.first && dma_cmd.last && dma_cmd.pay_len <= 13'd224)
+  else $error("lyr_dma_issue: inline command must be a whole packet of 0 to 224 bytes");
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

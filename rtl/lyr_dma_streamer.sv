@@ -27,6 +27,7 @@ module lyr_dma_streamer
     // next packet
     input  logic              cand_valid,
     input  logic              cand_inline,
+    input  logic              cand_empty,
     input  logic [LANE_W-1:0] cand_lane,
     input  logic [ QPN_W-1:0] cand_qpn,
     input  logic [WIDX_W-1:0] cand_wqe_idx,
@@ -166,6 +167,7 @@ module lyr_dma_streamer
 
   logic   [      QPN_W-1:0] drop_qpn;
   logic   [     WIDX_W-1:0] drop_wqe_idx;
+  logic                     drop_withheld;
   logic                     drop_report;
   logic                     drop_spread;
   logic                     drop_inline;
@@ -233,7 +235,7 @@ module lyr_dma_streamer
   // ===========================================================================
 
   assign read_load    = (issue && chunk_last && !cur_pkt_last) ||
-      (load_now && !cand_inline && !cand_failed && !cand_poisoned);
+      (load_now && !cand_inline && !cand_empty && !cand_failed && !cand_poisoned);
   assign read_free = issue && chunk_last && !cur_inline;
   assign reads_drop = drop_go && !drop_inline;
   assign drop_count = drop_reads;
@@ -260,6 +262,7 @@ module lyr_dma_streamer
       cur_k         <= '0;
       drop_qpn      <= '0;
       drop_wqe_idx  <= '0;
+      drop_withheld <= 1'b0;
       drop_report   <= 1'b0;
       drop_spread   <= 1'b0;
       drop_inline   <= 1'b0;
@@ -294,15 +297,19 @@ module lyr_dma_streamer
         cur_k    <= '0;
         cur_sop  <= 1'b1;
         cur_lane <= cand_lane;
-        if (cand_failed || cand_poisoned) begin
-          state        <= ST_DROP;
-          drop_qpn     <= cand_qpn;
-          drop_wqe_idx <= cand_wqe_idx;
-          drop_report  <= cand_failed && !cand_poisoned && !cand_is_rsp;
-          drop_spread  <= cand_failed && !cand_poisoned && !cand_is_rsp;
-          drop_inline  <= cand_inline;
-          drop_reads   <= cand_reads;
-          discard_left <= cand_last_chunk;
+        // A packet without payload takes the drop step as well, so that it
+        // meets the halt of its QP in packet order. Its one empty beat is kept
+        // unless the QP is halted.
+        if (cand_failed || cand_poisoned || cand_empty) begin
+          state         <= ST_DROP;
+          drop_qpn      <= cand_qpn;
+          drop_wqe_idx  <= cand_wqe_idx;
+          drop_withheld <= cand_failed || cand_poisoned;
+          drop_report   <= cand_failed && !cand_poisoned && !cand_is_rsp;
+          drop_spread   <= cand_failed && !cand_poisoned && !cand_is_rsp;
+          drop_inline   <= cand_inline;
+          drop_reads    <= cand_reads;
+          discard_left  <= cand_last_chunk;
         end else if (cand_inline) begin
           state         <= ST_RUN;
           cur_inline    <= 1'b1;
@@ -367,11 +374,11 @@ module lyr_dma_streamer
         for (int lane = 0; lane < KEEP_W; lane++) s1_take_next[lane] <= lane < int'(cur_start);
         s1_flip       <= cur_k[0];
         s1_ctrl.start <= cur_start;
-        s1_ctrl.count <= chunk_last ? cur_tail : BEAT_BYTES;
+        s1_ctrl.count <= drop_go ? '0 : (chunk_last ? cur_tail : BEAT_BYTES);
         s1_ctrl.sop   <= cur_sop || drop_go;
         s1_ctrl.eop   <= pkt_end || drop_go;
         s1_ctrl.lane  <= cur_lane;
-        s1_ctrl.drop  <= drop_go;
+        s1_ctrl.drop  <= drop_go && drop_withheld;
       end
     end
   end
@@ -506,6 +513,11 @@ module lyr_dma_streamer
       rd_err
   ))
   else $error("lyr_dma_streamer: read error report changed while stalled");
+
+  a_empty_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_now && cand_empty |-> !cand_inline && !cand_failed && cand_reads == '0)
+  else $error("lyr_dma_streamer: packet without payload offered with reads or inline beats");
 
   a_read_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)

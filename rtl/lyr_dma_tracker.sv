@@ -30,6 +30,7 @@ module lyr_dma_tracker
     input logic              acc_first,
     input logic              acc_last,
     input logic              acc_inline,
+    input logic              acc_empty,
     input logic [LANE_W-1:0] acc_lane,
     input logic [ QPN_W-1:0] acc_qpn,
     input logic [WIDX_W-1:0] acc_wqe_idx,
@@ -48,6 +49,7 @@ module lyr_dma_tracker
     // oldest packet not yet loaded by the streamer
     output logic              cand_valid,
     output logic              cand_inline,
+    output logic              cand_empty,
     output logic [LANE_W-1:0] cand_lane,
     output logic [ QPN_W-1:0] cand_qpn,
     output logic [WIDX_W-1:0] cand_wqe_idx,
@@ -103,6 +105,7 @@ module lyr_dma_tracker
   logic [PKT_SLOTS-1:0] pkt_failed;
   logic [PKT_SLOTS-1:0] pkt_poisoned;
   logic [PKT_SLOTS-1:0] pkt_inline;
+  logic [PKT_SLOTS-1:0] pkt_empty;
   logic [PKT_SLOTS-1:0] pkt_is_rsp;
   logic [    PKT_W-1:0] pkt_returned  [PKT_SLOTS];
   logic [    PKT_W-1:0] pkt_reads     [PKT_SLOTS];
@@ -193,6 +196,7 @@ module lyr_dma_tracker
       pkt_failed   <= '0;
       pkt_poisoned <= '0;
       pkt_inline   <= '0;
+      pkt_empty    <= '0;
       pkt_is_rsp   <= '0;
       for (int slot = 0; slot < PKT_SLOTS; slot++) begin
         pkt_returned[slot]   <= '0;
@@ -210,7 +214,8 @@ module lyr_dma_tracker
           pkt_complete[slot]   <= acc_last;
           pkt_failed[slot]     <= 1'b0;
           pkt_poisoned[slot]   <= acc_poisoned;
-          pkt_inline[slot]     <= acc_inline;
+          pkt_inline[slot]     <= acc_inline && !acc_empty;
+          pkt_empty[slot]      <= acc_empty;
           pkt_is_rsp[slot]     <= acc_is_rsp;
           pkt_returned[slot]   <= '0;
           pkt_reads[slot]      <= PKT_W'(!acc_inline);
@@ -243,6 +248,7 @@ module lyr_dma_tracker
   typedef struct packed {
     logic              ready;
     logic              is_inline;
+    logic              empty;
     logic [LANE_W-1:0] lane;
     logic [QPN_W-1:0]  qpn;
     logic [WIDX_W-1:0] wqe_idx;
@@ -264,6 +270,7 @@ module lyr_dma_tracker
     reads_in        = pkt_returned[slot] == pkt_reads[slot];
     view.ready      = pkt_valid[slot] && pkt_complete[slot] && reads_in && beats_in;
     view.is_inline  = pkt_inline[slot];
+    view.empty      = pkt_empty[slot];
     view.lane       = pkt_lane[slot];
     view.qpn        = pkt_qpn[slot];
     view.wqe_idx    = pkt_wqe_idx[slot];
@@ -321,6 +328,7 @@ module lyr_dma_tracker
 
   assign cand_valid      = cand_ready;
   assign cand_inline     = cand.is_inline;
+  assign cand_empty      = cand.empty;
   assign cand_lane       = cand.lane;
   assign cand_qpn        = cand.qpn;
   assign cand_wqe_idx    = cand.wqe_idx;
@@ -447,6 +455,11 @@ module lyr_dma_tracker
   a_cand_ready :
   assert property (@(posedge clk) disable iff (!rst_n) cand_ready == cand.ready)
   else $error("lyr_dma_tracker: ready flag differs from the offered copy");
+
+  a_empty_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && acc_empty |-> acc_first && acc_last && acc_inline)
+  else $error("lyr_dma_tracker: packet without payload in more than one command");
 
   a_load_next :
   assert property (@(posedge clk) disable iff (!rst_n) load_next == next_slot(load_ptr))

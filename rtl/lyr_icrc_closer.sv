@@ -196,6 +196,7 @@ module lyr_icrc_closer
   logic                      beat_room;
   logic                      frame_room;
   logic                      room;
+  logic                      head_body;
   logic                      head_alone;
   logic                      head_merge;
   logic                      issue;
@@ -212,8 +213,12 @@ module lyr_icrc_closer
 
   assign first_beat = beat == '0;
   assign room = beat_room & (frame_room | ~first_beat);
-  assign head_alone = head_valid & (~head.last | head.pay_len == '0);
-  assign head_merge = head_valid & head.last & (head.pay_len != '0) & body_valid;
+  // A request packet without payload gets one empty or drop beat from the
+  // payload DMA. Of the packets without payload, exactly the responses carry
+  // an AETH, and they get no beat.
+  assign head_body  = (head.pay_len != '0) | (head.hdr_len != 7'(HDR_LEN_AETH));
+  assign head_alone = head_valid & (~head.last | ~head_body);
+  assign head_merge = head_valid & head.last & head_body & body_valid;
 
   always_comb begin
     issue     = 1'b0;

@@ -67,6 +67,7 @@ module lyr_payload_dma
   logic                   acc_first;
   logic                   acc_last;
   logic                   acc_inline;
+  logic                   acc_empty;
   logic [     LANE_W-1:0] acc_lane;
   logic [      QPN_W-1:0] acc_qpn;
   logic [     WIDX_W-1:0] acc_wqe_idx;
@@ -109,6 +110,7 @@ module lyr_payload_dma
       .acc_first     (acc_first),
       .acc_last      (acc_last),
       .acc_inline    (acc_inline),
+      .acc_empty     (acc_empty),
       .acc_lane      (acc_lane),
       .acc_qpn       (acc_qpn),
       .acc_wqe_idx   (acc_wqe_idx),
@@ -134,6 +136,7 @@ module lyr_payload_dma
   logic                tracker_busy;
   logic                cand_valid;
   logic                cand_inline;
+  logic                cand_empty;
   logic [  LANE_W-1:0] cand_lane;
   logic [   QPN_W-1:0] cand_qpn;
   logic [  WIDX_W-1:0] cand_wqe_idx;
@@ -175,6 +178,7 @@ module lyr_payload_dma
       .acc_first      (acc_first),
       .acc_last       (acc_last),
       .acc_inline     (acc_inline),
+      .acc_empty      (acc_empty),
       .acc_lane       (acc_lane),
       .acc_qpn        (acc_qpn),
       .acc_wqe_idx    (acc_wqe_idx),
@@ -189,6 +193,7 @@ module lyr_payload_dma
       .fail_slot      (fail_slot),
       .cand_valid     (cand_valid),
       .cand_inline    (cand_inline),
+      .cand_empty     (cand_empty),
       .cand_lane      (cand_lane),
       .cand_qpn       (cand_qpn),
       .cand_wqe_idx   (cand_wqe_idx),
@@ -267,6 +272,7 @@ module lyr_payload_dma
       .inl_ready      (inl_ready),
       .cand_valid     (cand_valid),
       .cand_inline    (cand_inline),
+      .cand_empty     (cand_empty),
       .cand_lane      (cand_lane),
       .cand_qpn       (cand_qpn),
       .cand_wqe_idx   (cand_wqe_idx),

@@ -292,6 +292,7 @@ module lyr_seg_walk
   logic       inl_rd_push;
   logic       inl_all;
   logic       prefetch;
+  logic       none_request;
   logic       none_done;
 
   assign sgl_read = w_valid && is_sgl && !empty && cmd_in_ready && done_in_ready;
@@ -317,7 +318,12 @@ module lyr_seg_walk
   assign prefetch = w_valid && (w_desc.mode == WM_SGL) && !w_even && !w_pos.open
       && !w_next_valid && !next_from_ram;
 
-  assign none_done = w_valid && (w_desc.mode == WM_NONE) && done_in_ready;
+  // A request packet without payload still sends one empty command, so that
+  // the payload DMA withholds it in packet order once its QP has failed.
+  // Request packets are the ones that free a staging entry.
+  assign none_request = (w_desc.mode == WM_NONE) && w_desc.frees_entry;
+  assign none_done = w_valid && (w_desc.mode == WM_NONE) && done_in_ready
+      && (!none_request || cmd_in_ready);
 
   assign w_finish = none_done || (sgl_read && pkt_end) || (inl_all && done_in_ready);
   assign w_load = st_valid && (!w_valid || w_finish);
@@ -351,7 +357,7 @@ module lyr_seg_walk
     cmd_in.qpn     = w_desc.qpn;
     cmd_in.wqe_idx = w_desc.wqe_idx;
     cmd_in.is_rsp  = w_desc.is_rsp;
-    if (is_inline) begin
+    if (is_inline || none_request) begin
       cmd_in.last      = 1'b1;
       cmd_in.is_inline = 1'b1;
       cmd_in.len       = w_desc.pay_len[9:0];
@@ -363,7 +369,7 @@ module lyr_seg_walk
     end
   end
 
-  assign cmd_push = sgl_read || inl_cmd;
+  assign cmd_push = sgl_read || inl_cmd || (none_done && none_request);
 
   always_comb begin
     inl_in = '0;
@@ -648,6 +654,10 @@ module lyr_seg_walk
   a_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(inl_rd_push && inl_from_beat))
   else $error("lyr_seg_walk: two inline beats in one cycle");
+  a_none_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && none_request |->
+      w_desc.pay_len == '0)
+  else $error("lyr_seg_walk: packet without a walk has payload");
   a_inline_size :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid && is_inline |->
       w_desc.pay_len <= PAY_OFS_W'(INLINE_MAX))

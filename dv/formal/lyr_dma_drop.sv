@@ -132,6 +132,7 @@ module lyr_dma_drop
   logic [    QPN_W-1:0] drop_qpn;
   logic                 cand_valid;
   logic                 cand_inline;
+  logic                 cand_empty;
   logic [   LANE_W-1:0] cand_lane;
   logic [    QPN_W-1:0] cand_qpn;
   logic [   WIDX_W-1:0] cand_wqe_idx;
@@ -226,6 +227,7 @@ module lyr_dma_drop
       .acc_first      (acc_first),
       .acc_last       (acc_last),
       .acc_inline     (acc_inline),
+      .acc_empty      (1'b0),
       .acc_lane       ('0),
       .acc_qpn        (QPN_W'(new_qpn)),
       .acc_wqe_idx    ('0),
@@ -240,6 +242,7 @@ module lyr_dma_drop
       .fail_slot      (ret_slot),
       .cand_valid     (cand_valid),
       .cand_inline    (cand_inline),
+      .cand_empty     (cand_empty),
       .cand_lane      (cand_lane),
       .cand_qpn       (cand_qpn),
       .cand_wqe_idx   (cand_wqe_idx),

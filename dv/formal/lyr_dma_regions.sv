@@ -144,6 +144,7 @@ module lyr_dma_regions
 
   logic                busy;
   logic                cand_inline;
+  logic                cand_empty;
   logic [  LANE_W-1:0] cand_lane;
   logic [   QPN_W-1:0] cand_qpn;
   logic [  WIDX_W-1:0] cand_wqe_idx;
@@ -175,6 +176,7 @@ module lyr_dma_regions
       .acc_first      (acc_first),
       .acc_last       (acc_last),
       .acc_inline     (acc_inline),
+      .acc_empty      (1'b0),
       .acc_lane       ('0),
       .acc_qpn        ('0),
       .acc_wqe_idx    ('0),
@@ -189,6 +191,7 @@ module lyr_dma_regions
       .fail_slot      ('0),
       .cand_valid     (cand_valid),
       .cand_inline    (cand_inline),
+      .cand_empty     (cand_empty),
       .cand_lane      (cand_lane),
       .cand_qpn       (cand_qpn),
       .cand_wqe_idx   (cand_wqe_idx),

@@ -117,11 +117,19 @@ class Frame:
             )
         return beats
 
+    @property
+    def has_body(self):
+        """Every packet but a response without payload, which alone carries an AETH, takes a
+        payload beat, an empty one for a request without payload."""
+        return self.pay_len > 0 or self.hdr_len != HEADER_LENGTHS["aeth"]
+
     def payload_beats(self, rng):
-        if self.pay_len == 0:
+        if not self.has_body:
             return []
         if self.drop:
             return [dict(data=rng.getrandbits(256), keep=0, last=1, drop=1)]
+        if self.pay_len == 0:
+            return [dict(data=rng.getrandbits(256), keep=0, last=1, drop=0)]
         first = self.hdr_len // LANES
         last = (self.hdr_len + self.pay_len - 1) // LANES
         beats = []
@@ -313,7 +321,8 @@ def mixed_frames(rng, lengths, drop_chance=0.0, max_bubbles=4):
     frames = []
     for pay_len in lengths:
         kind = rng.choice(list(HEADER_LENGTHS))
-        drop = pay_len > 0 and rng.random() < drop_chance
+        has_body = pay_len > 0 or kind != "aeth"
+        drop = has_body and rng.random() < drop_chance
         frames.append(Frame(rng, pay_len, kind, drop=drop, bubbles=rng.randint(0, max_bubbles)))
     return frames
 
@@ -444,7 +453,8 @@ async def closer_long_frames(dut):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def closer_drop(dut):
-    """Packets whose payload failed leave no trace, before or after good ones."""
+    """Packets whose payload failed, and requests without payload withheld by the payload DMA,
+    leave no trace, before or after good ones."""
     bench = Bench(dut, seed=33)
     await bench.reset()
     bench.ready_chance = 0.6

@@ -131,6 +131,8 @@ class Packet:
     def expected(self):
         if self.dropped:
             return [{"drop": 1, "last": 1, "keep": 0, "lanes": {}}]
+        if not self.payload:
+            return [{"drop": 0, "last": 1, "keep": 0, "lanes": {}}]
         total = self.lane + len(self.payload)
         count = (total + LANES - 1) // LANES
         beats = []
@@ -183,6 +185,12 @@ class Workload:
         packet = Packet(qpn, self._wqe(qpn), rng.choice(HEADER_LANES) if lane is None else lane)
         packet.inline = rng.randbytes(size)
         packet.payload = packet.inline
+        return packet
+
+    def empty_packet(self, qpn, is_rsp=False):
+        """A packet without payload, given to the DMA as an inline command of no bytes."""
+        packet = Packet(qpn, self._wqe(qpn), self.rng.choice(HEADER_LANES), is_rsp)
+        packet.inline = b""
         return packet
 
     def random_packet(self, qpn, max_bytes=4096):
@@ -749,6 +757,42 @@ async def test_failed_response_alone(dut):
     await env.drain()
     assert request.dropped and not any(p.dropped for p in later)
     assert env.errors == [(8, request.wqe_idx)]
+
+
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
+async def test_halt_without_payload(dut):
+    """Request packets without payload pass the DMA as one empty beat each, in packet order: those
+    of a QP behind its failed request are dropped until a restart, responses and other QPs not."""
+    env = DmaEnv(dut, 30)
+    busy_channels(env)
+    await env.reset()
+    work = env.work
+
+    # a failed Write packet with empty packets of its QP on both sides, in one batch
+    failing = work.sgl_packet(3, [256], aligned=True)
+    fail_read(failing, 0, 7)
+    batch = [work.empty_packet(3), work.sgl_packet(3, [200]), failing, work.inline_packet(3, 64),
+             work.empty_packet(3), work.empty_packet(3, is_rsp=True), work.empty_packet(4),
+             work.sgl_packet(3, [100], is_rsp=True), work.empty_packet(3)]
+    env.submit(batch)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in batch] == [False, False, True, True, True, False, False, False, True]
+    assert env.halted == {3}
+
+    # long after the drop, then again after the restart
+    later = [work.empty_packet(3), work.empty_packet(3, is_rsp=True), work.empty_packet(4)]
+    env.submit(later)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in later] == [True, False, False]
+    await env.restart(3)
+    again = [work.empty_packet(3) for _ in range(4)] + [work.sgl_packet(3, [64])]
+    env.submit(again)
+    await env.run()
+    await env.drain()
+    assert not any(p.dropped for p in again)
+    assert env.errors == [(3, failing.wqe_idx)]
 
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")

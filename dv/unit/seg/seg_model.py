@@ -386,6 +386,25 @@ class SegmenterModel:
             )
         return group
 
+    def empty_cmd(self, qpn, wqe_idx, lane):
+        """A request packet without payload passes the payload DMA as an inline command of no
+        bytes, so that the halt of a failed QP meets it in packet order."""
+        return [
+            {
+                "first": 1,
+                "last": 1,
+                "is_inline": 1,
+                "lane": lane % 32,
+                "pay_len": 0,
+                "qpn": qpn,
+                "wqe_idx": wqe_idx,
+                "is_rsp": 0,
+                "addr": 0,
+                "len": 0,
+                "lkey": 0,
+            }
+        ]
+
     def grant(self, kind, qpn, credits):
         if kind == GNT_HOLD_ACK:
             self.issue.append({"kind": ISS_HOLD_ACK, "qpn": qpn})
@@ -432,6 +451,8 @@ class SegmenterModel:
             self.issue.append(
                 dict(issue_base, kind=kind_rec, last_psn=(psn + count - 1) % PSN_MOD, done=int(done))
             )
+            # a Read request carries no WQE index to the payload DMA, which never reports it
+            self.dma_req.append(self.empty_cmd(qpn, 0, 0))
             ctx.psn = (psn + count) % PSN_MOD
             ended = done
             self.read_requests.append(qpn)
@@ -461,6 +482,7 @@ class SegmenterModel:
             index, offset = ctx.sge_idx, ctx.sge_ofs
             if pay == 0:
                 hdr["bubbles"] = 0
+                self.dma_req.append(self.empty_cmd(qpn, wqe.wqe_idx, lane))
             elif inline:
                 hdr["bubbles"] = 1
                 self.dma_req.append(

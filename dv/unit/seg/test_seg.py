@@ -405,6 +405,28 @@ async def test_read_split(dut):
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_empty_requests(dut):
+    """Read requests and zero-length Sends and Writes each send one empty DMA command in packet
+    order among the reads and inline payload of their QP, while ACKs and empty Read responses
+    send none."""
+    start_clock(dut)
+    rng = random.Random(56)
+    qpns = [3, 4]
+    contexts = make_contexts(rng, qpns, lambda qpn: 1)
+    wqes = {}
+    for qpn in qpns:
+        wqes[qpn] = [sgl_wqe(rng, WQE_WRITE, 8 * 256), inline_wqe(rng, WQE_SEND, 64), read_wqe(rng, 600),
+                     sgl_wqe(rng, WQE_SEND, 0), read_wqe(rng, 0), sgl_wqe(rng, WQE_WRITE, 0),
+                     sgl_wqe(rng, WQE_SEND, 300)]
+    builds = build_cmds(rng, qpns, 12, 600)
+    builds[0]["is_read"], builds[0]["length"] = 1, 0
+    knobs = Knobs(build_gap=0.5, dma_ready=0.6, hdr_ready=0.8)
+    bench = await run_case(dut, 57, knobs, contexts, wqes, builds=builds)
+    empty = [cmd for cmd in bench.dma_log if cmd["is_inline"] and cmd["pay_len"] == 0]
+    assert len(empty) >= 2 * 4 and not any(cmd["is_rsp"] for cmd in empty)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_responses(dut):
     """ACK and Read response builds interleaved with requester traffic."""
     start_clock(dut)
