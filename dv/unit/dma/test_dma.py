@@ -131,6 +131,8 @@ class Packet:
     def expected(self):
         if self.dropped:
             return [{"drop": 1, "last": 1, "keep": 0, "lanes": {}}]
+        if not self.payload:
+            return [{"drop": 0, "last": 1, "keep": 0, "lanes": {}}]
         total = self.lane + len(self.payload)
         count = (total + LANES - 1) // LANES
         beats = []
@@ -185,6 +187,12 @@ class Workload:
         packet.payload = packet.inline
         return packet
 
+    def empty_packet(self, qpn, is_rsp=False):
+        """A packet without payload, given to the DMA as an inline command of no bytes."""
+        packet = Packet(qpn, self._wqe(qpn), self.rng.choice(HEADER_LANES), is_rsp)
+        packet.inline = b""
+        return packet
+
     def random_packet(self, qpn, max_bytes=4096):
         rng = self.rng
         kind = rng.random()
@@ -201,17 +209,15 @@ class Workload:
 
 
 def mark_drops(packets, halted):
-    """A failed packet drops itself and every later packet of its QP in the same batch. A failed
-    request also halts its QP: its later request packets are dropped until the QP restarts."""
-    failed_qps = set()
+    """A failed packet is dropped. A failed request also halts its QP: its later request packets
+    are dropped until the QP restarts. Response packets are dropped only for their own failure."""
     for packet in packets:
         packet.failed = any(error is not None for _, _, _, error in packet.reads)
-        if packet.qpn in failed_qps or packet.qpn in halted and not packet.is_rsp:
+        if packet.qpn in halted and not packet.is_rsp:
             packet.dropped = True
             packet.failed = False
         elif packet.failed:
             packet.dropped = True
-            failed_qps.add(packet.qpn)
             if not packet.is_rsp:
                 halted.add(packet.qpn)
     return [(p.qpn, p.wqe_idx) for p in packets if p.failed and not p.is_rsp]
@@ -638,7 +644,8 @@ async def test_inline_trickle(dut):
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
 async def test_read_errors(dut):
-    """Error responses: one drop beat per failed packet, later packets of the QP dropped too."""
+    """Error responses: one drop beat per failed packet, later request packets of the QP dropped
+    too."""
     env = DmaEnv(dut, 23)
     busy_channels(env)
     env.gate_reads = True
@@ -708,6 +715,84 @@ async def test_failed_qp_halt(dut):
     await env.drain()
     assert not any(p.dropped for p in again)
     assert len(env.errors) == 1
+
+
+def fail_read(packet, index, beat=0):
+    addr, size, lkey, _ = packet.reads[index]
+    packet.reads[index] = (addr, size, lkey, beat)
+
+
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
+async def test_failed_response_alone(dut):
+    """A failed Read response packet is dropped alone: later responses and requests of its QP
+    are sent, nothing is reported, and a failed request leaves the QP's responses alone."""
+    env = DmaEnv(dut, 29)
+    await env.reset()
+
+    # two four-packet Read responses, the last packet of the first one fails
+    responses = [env.work.sgl_packet(5, [256], is_rsp=True, aligned=True) for _ in range(8)]
+    fail_read(responses[3], 0, 3)
+    env.submit(responses)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in responses] == [False] * 3 + [True] + [False] * 4
+
+    # a response whose read fails late, and a request of the QP behind it
+    env.latency = (400, 400)
+    slow = env.work.sgl_packet(6, [200], is_rsp=True)
+    fail_read(slow, 0)
+    write = env.work.sgl_packet(6, [200])
+    env.submit([slow, write])
+    await env.run()
+    await env.drain()
+    assert slow.dropped and not write.dropped and not env.halted
+
+    # a failed request of a QP, then Read responses of the same QP
+    env.latency = (1, 40)
+    request = env.work.sgl_packet(8, [300])
+    fail_read(request, 0)
+    later = [env.work.sgl_packet(8, [size], is_rsp=True) for size in (100, 256, 40)]
+    env.submit([request] + later)
+    await env.run()
+    await env.drain()
+    assert request.dropped and not any(p.dropped for p in later)
+    assert env.errors == [(8, request.wqe_idx)]
+
+
+@cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
+async def test_halt_without_payload(dut):
+    """Request packets without payload pass the DMA as one empty beat each, in packet order: those
+    of a QP behind its failed request are dropped until a restart, responses and other QPs not."""
+    env = DmaEnv(dut, 30)
+    busy_channels(env)
+    await env.reset()
+    work = env.work
+
+    # a failed Write packet with empty packets of its QP on both sides, in one batch
+    failing = work.sgl_packet(3, [256], aligned=True)
+    fail_read(failing, 0, 7)
+    batch = [work.empty_packet(3), work.sgl_packet(3, [200]), failing, work.inline_packet(3, 64),
+             work.empty_packet(3), work.empty_packet(3, is_rsp=True), work.empty_packet(4),
+             work.sgl_packet(3, [100], is_rsp=True), work.empty_packet(3)]
+    env.submit(batch)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in batch] == [False, False, True, True, True, False, False, False, True]
+    assert env.halted == {3}
+
+    # long after the drop, then again after the restart
+    later = [work.empty_packet(3), work.empty_packet(3, is_rsp=True), work.empty_packet(4)]
+    env.submit(later)
+    await env.run()
+    await env.drain()
+    assert [p.dropped for p in later] == [True, False, False]
+    await env.restart(3)
+    again = [work.empty_packet(3) for _ in range(4)] + [work.sgl_packet(3, [64])]
+    env.submit(again)
+    await env.run()
+    await env.drain()
+    assert not any(p.dropped for p in again)
+    assert env.errors == [(3, failing.wqe_idx)]
 
 
 @cocotb.test(timeout_time=100 * TIME_SCALE, timeout_unit="us")
