@@ -274,6 +274,21 @@ foreach pin $endpoints {
   }
 }
 
+# clock gating checks, at the readers of the clock gate latches
+set worst_gating 1e30
+set worst_gating_pin "-"
+foreach latch_output [all_registers -level_sensitive -output_pins] {
+  foreach net [get_nets -of_objects $latch_output] {
+    foreach pin [get_pins -of_objects $net -filter {direction == input}] {
+      set slack [get_property $pin slack_max]
+      if {$slack < $worst_gating} {
+        set worst_gating $slack
+        set worst_gating_pin [get_full_name $pin]
+      }
+    }
+  }
+}
+
 # units
 set channel [open $out_dir/units.rpt w]
 puts $channel [format "%-10s %-18s %8s %11s %10s %8s %9s  %s" \
@@ -358,6 +373,12 @@ puts $channel [format "  %-46s %10.1f ps" "worst setup slack, layout estimate" $
 puts $channel [format "  %-46s %10.1f ps" "worst setup slack, netlist before repair" $worst_netlist]
 puts $channel [format "  %-46s %10d of %d" "failing endpoints, netlist before repair" \
     $total_failing $total_endpoints]
+if {$worst_gating < 1e29} {
+  puts $channel [format "  %-46s %10.1f ps, at %s" "worst clock gating check, netlist" \
+      $worst_gating $worst_gating_pin]
+} else {
+  puts $channel [format "  %-46s %10s" "worst clock gating check, netlist" "not timed"]
+}
 puts $channel ""
 puts $channel "Latest paths, layout estimate"
 foreach {match from to slack} [regexp -all -inline \
