@@ -15,6 +15,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # that both clocks are ideal and time alike.
 create_clock -name clk_port -period $clk_period
 
+# gate clock
+# A unit's active output is latched by the top's clock gate in front of the
+# unit's clock tree, so it is timed against a virtual clock that keeps no tree
+# latency when the layout aligns the port clock.
+create_clock -name clk_gate -period $clk_period
+
 set_clock_uncertainty $clk_uncertainty [all_clocks]
 
 # The layout names the block in DESIGN_NAME. Synthesis of the whole design
@@ -26,6 +32,20 @@ if {[info exists ::env(DESIGN_NAME)]} {
 
 set data_inputs [all_inputs -no_clocks]
 set min_delay   20
+
+# port loads and edges
+# Every port meets about 50 um of wire to a neighbour (8.7 fF at the
+# platform's 0.173 fF/um) and the 2x buffer that layout puts behind each port
+# (0.5 fF). An input is driven by that buffer through the same wire, whose
+# edge is 72 ps at the slow corner and 25 ps at the fast one. The edges are
+# given as transitions, not as a driving cell, so that no line names the
+# library of one corner.
+set port_load          9.2
+set input_edge_slow    72
+set input_edge_fast    25
+set_load $port_load [all_outputs]
+set_input_transition -max $input_edge_slow $data_inputs
+set_input_transition -min $input_edge_fast $data_inputs
 
 # =============================================================================
 # Whole design
@@ -42,6 +62,16 @@ if {$block eq "lyr_rnic_tx"} {
   # The reset is asynchronous and released through the synchronizer, so its
   # input path is not timed against the clock.
   set_false_path -from [get_ports rst_n]
+
+  # The unit clock gates are a latch and an AND gate. The latched enable must
+  # be settled at the AND gate a clock edge's slope ahead of the clock.
+  set_clock_gating_check -setup 20 -hold 20
+
+  # The gating check is timed from the latch's opening edge, so what a late
+  # enable borrows through the latch is capped. The cap leaves the latch's own
+  # delay (65 ps at the slow corner), the gating check and the uncertainty of
+  # the clock's high phase. The clock gates are the only latches.
+  set_max_time_borrow 700 [get_clocks clk]
 }
 
 # =============================================================================
@@ -59,7 +89,8 @@ if {$block eq "lyr_rnic_tx"} {
 #   forward     first half of a ready that returns in the same cycle
 #   return      the ready that returns, reached by 70 %
 #   early       a ready that the segmenter turns into a forward valid
-#   gate        the unit's active output, into the top's clock gate
+#   gate        the unit's active output, into the top's clock gate, timed
+#               against the gate clock
 #
 # An input counts the driver's time to its pin and 5 % of wire between the
 # units. A later class overrides an earlier one, and a name may give a range
@@ -74,7 +105,7 @@ set port_classes {
     forward      0.65    0.40
     return       0.30    0.75
     early        0.80    0.25
-    gate         0.20    0.20
+    gate         0.20    -
 }
 
 # The classes of each unit's ports, from the drivers of the synthesized whole
@@ -205,18 +236,32 @@ if {$block ne "lyr_rnic_tx"} {
     error "no port classes for $block"
   }
 
+  # gate outputs apart
+  set gate_outputs {}
+  if {[dict exists $unit_ports $block gate]} {
+    foreach pattern [dict get $unit_ports $block gate] {
+      lappend gate_outputs {*}[unit_port_list [all_outputs] $pattern]
+    }
+  }
+  set port_outputs {}
+  foreach port [all_outputs] {
+    if {[lsearch -exact $gate_outputs $port] < 0} {
+      lappend port_outputs $port
+    }
+  }
+
   set_input_delay  -max [expr {$clk_period * 0.55}] -clock clk_port $data_inputs
   set_input_delay  -min $min_delay                  -clock clk_port $data_inputs
-  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk_port [all_outputs]
-  set_output_delay -min $min_delay                  -clock clk_port [all_outputs]
+  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk_port $port_outputs
+  set_output_delay -min $min_delay                  -clock clk_port $port_outputs
 
   foreach {class output_share input_share} $port_classes {
-    if {![dict exists $unit_ports $block $class]} {
+    if {$class eq "gate" || ![dict exists $unit_ports $block $class]} {
       continue
     }
     foreach pattern [dict get $unit_ports $block $class] {
       set inputs  [unit_port_list $data_inputs $pattern]
-      set outputs [unit_port_list [all_outputs] $pattern]
+      set outputs [unit_port_list $port_outputs $pattern]
       if {[llength $inputs]} {
         set_input_delay -max [expr {$clk_period * $input_share}] -clock clk_port $inputs
       }
@@ -224,6 +269,12 @@ if {$block ne "lyr_rnic_tx"} {
         set_output_delay -max [expr {$clk_period * $output_share}] -clock clk_port $outputs
       }
     }
+  }
+
+  if {[llength $gate_outputs]} {
+    set gate_share [lindex $port_classes [expr {[lsearch -exact $port_classes gate] + 1}]]
+    set_output_delay -max [expr {$clk_period * $gate_share}] -clock clk_gate $gate_outputs
+    set_output_delay -min $min_delay                         -clock clk_gate $gate_outputs
   }
 
   # segmenter feed-through
