@@ -131,7 +131,7 @@ set unit_ports {
                 regs_hold_ack_qpn regs_hold_ack_valid glb_cfg fetch_need_valid fetch_need_qpn
                 fetch_req_ready work_upd_valid work_upd checkin_qpn block_qpn block_set
                 block_read read_gate_valid read_gate_qpn credit_ret_valid credit_ret
-                cred_req_valid cred_req}
+                cred_req_valid cred_req rtx_blocked}
     forward    {grant grant_valid}
     return     {grant_ready}
     gate       {active}
@@ -139,7 +139,8 @@ set unit_ports {
   lyr_wqe_prefetch {
     registered {rst_n db_ready fetch_need_qpn fetch_need_valid fetch_req_ready flush_ready
                 flush_rec head_req_ready r_ready ring_cfg_ready work_upd work_upd_valid
-                ring_cfg fetch_req_valid fetch_req r head_req_valid head_req wqe_ready rel}
+                ring_cfg fetch_req_valid fetch_req r head_req_valid head_req wqe_ready rel
+                rtx_blocked}
     forward    {ar ar_valid flush_rec_valid}
     return     {ar_ready flush_rec_ready}
     early      {release_ready}
@@ -148,7 +149,7 @@ set unit_ports {
   lyr_qpc_store {
     registered {rst_n rsp rsp_valid ram_access}
     late       {req}
-    forward    {req[522:523] req[1046:1047] req[1570:1571] req[2094:2095] req_valid}
+    forward    {req[522:523] req[1048:1049] req[1574:1575] req[2100:2101] req_valid}
     return     {req_ready}
     gate       {active}
   }
