@@ -468,7 +468,7 @@ package lyr_pkg;
     ISS_MESSAGE  = 2'd0,           // a message started
     ISS_READ     = 2'd1,           // a further Read request of a message
     ISS_HOLD_ACK = 2'd2,
-    ISS_REPLAY   = 2'd3            // a packet or Read request before the replay horizon
+    ISS_REPLAY   = 2'd3            // a later packet, or a Read request before the replay horizon
   } iss_kind_e;
 
   typedef struct packed {

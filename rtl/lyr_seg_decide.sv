@@ -469,7 +469,7 @@ module lyr_seg_decide
       sd.hdr.pay_len   = pay;
       sd.hdr.pad       = pad;
       wd.lane          = 5'(sd.hdr.has_reth ? HDR_LEN_RETH : HDR_LEN_BTH);
-      sd.emit_iss      = first || replaying;
+      sd.emit_iss      = 1'b1;
       sd.iss.kind      = first ? ISS_MESSAGE : ISS_REPLAY;
       sd.iss.last_psn  = first ? last_psn_msg : psn;
       sd.iss.done      = first || last;
@@ -546,6 +546,9 @@ module lyr_seg_decide
   a_gate_read_only :
   assert property (@(posedge clk) disable iff (!rst_n) gate_valid |-> $past(a_leave & is_read_pkt))
   else $error("lyr_seg_decide: Read gate without a Read request");
+  a_packet_record :
+  assert property (@(posedge clk) disable iff (!rst_n) a_leave && is_pkt |-> sd.emit_iss)
+  else $error("lyr_seg_decide: request packet without an issue record");
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) wd_valid |-> wd_ready && sd_ready
       && (!ci_valid || ci_ready))

@@ -492,7 +492,8 @@ class SegmenterModel:
             if first:
                 count = max(1, ceil_div(length, mtu))
                 self.issue.append(dict(issue_base, kind=ISS_MESSAGE, last_psn=(psn + count - 1) % PSN_MOD, done=1))
-            elif replaying:
+            else:
+                # every later packet brings a live record, in a replay or not
                 self.issue.append(dict(issue_base, kind=ISS_REPLAY, last_psn=psn, done=int(last)))
             ctx.psn = (psn + 1) % PSN_MOD
             ended = last

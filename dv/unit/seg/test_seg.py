@@ -763,7 +763,8 @@ def replay_records(bench):
 
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_replay_send_write(dut):
-    """Sends and Writes before the horizon get a record each, messages run across it, and the flag clears."""
+    """Every Send and Write packet gets a record, in a replay or not, messages run across the horizon, and the
+    flag clears."""
     start_clock(dut)
     rng = random.Random(161)
     qpns = list(range(500, 510))
@@ -797,7 +798,13 @@ async def test_replay_send_write(dut):
     dut._log.info("%d replay records, %d packets", len(replays), len(bench.hdr_log))
     assert replays, "no replay record"
     assert all(rec["first_psn"] == rec["last_psn"] for rec in replays)
-    assert not any(rec["qpn"] in (508, 509) for rec in replays), "replay record outside a replay"
+    assert any(rec["qpn"] in (508, 509) for rec in replays), "no live record outside a replay"
+    # one record per request packet, at its PSN, in a replay or not
+    for qpn in qpns:
+        packets = [h["psn"] for h in bench.hdr_log if h["qpn"] == qpn and h["opcode"] in REQUEST_OPCODES]
+        records = [rec["first_psn"] for rec in bench.issue_log
+                   if rec["qpn"] == qpn and rec["kind"] in (ISS_MESSAGE, ISS_REPLAY)]
+        assert packets == records, f"QP {qpn}: packets at {packets}, records at {records}"
     cleared = 0
     for qpn in qpns:
         states = [c for c in bench.checkin_log if c["qpn"] == qpn]
@@ -873,8 +880,10 @@ async def test_replay_psn_wrap(dut):
     wrapped = [rec for rec in bench.issue_log if rec["qpn"] in (700, 701, 702) and rec["first_psn"] < 8]
     assert wrapped, "no record after the PSN wrap"
     assert any(rec["first_psn"] > PSN_MOD - 8 for rec in replays)
-    assert any(rec["qpn"] == 703 for rec in replays), "horizon 2^23 - 1 ahead not replayed"
-    assert not any(rec["qpn"] == 704 for rec in replays), "horizon 2^23 + 1 ahead replayed"
+    # every later Send packet brings a live record, so only the Read requests show the horizon
+    read_replays = [rec for rec in replays if rec["wqe_op"] == WQE_READ]
+    assert any(rec["qpn"] == 703 for rec in read_replays), "horizon 2^23 - 1 ahead not replayed"
+    assert not any(rec["qpn"] == 704 for rec in read_replays), "horizon 2^23 + 1 ahead replayed"
     for qpn in (700, 701, 702, 704):
         assert [c for c in bench.checkin_log if c["qpn"] == qpn][-1]["replay"] == 0
     assert [c for c in bench.checkin_log if c["qpn"] == 703][-1]["replay"] == 1
