@@ -43,7 +43,6 @@ module lyr_rtx_bound
     output logic [PSN_W-1:0] b_una_minus_one,
     output logic             b_walk_in_window,
     output logic             b_plus_in_window,
-    output logic             b_replay_on,
     output logic             b_live_below_plus,
     output logic             b_clamp,
 
@@ -52,6 +51,7 @@ module lyr_rtx_bound
     output logic [QPN_W-1:0] b1_qpn
 );
 
+  logic b_replay_on;
   logic b_forward;
   logic b1_forward;
   logic c_forward;
@@ -107,11 +107,11 @@ module lyr_rtx_bound
   assign b_walk_in_window     = b_walk_below_next || b_replay_on && b_walk_below_horizon;
   assign b_plus_in_window     = b_plus_below_next || b_replay_on && b_plus_below_horizon;
 
-  // During a replay the window reaches at least to the horizon, and nothing at
-  // or past the live PSN is acknowledged. A Read response there is dropped, and
-  // an ACK or NAK is cut back to it.
+  // During a replay the window reaches at least to the horizon. Nothing at or
+  // past the live PSN is acknowledged, in a replay or not. A Read response
+  // there is dropped, and an ACK or NAK is cut back to it.
   assign b_replay_on          = row_b.state == QPS_RTS && row_b.mode.run.replay;
-  assign b_clamp              = b_replay_on && b_live_below_plus && !b_rec.is_rsp;
+  assign b_clamp              = row_b.state == QPS_RTS && b_live_below_plus && !b_rec.is_rsp;
   assign b_una_minus_one      = psn_minus(row_b.una, PSN_W'(1), 1'b0);
 
   // The stage holds two records, so that an ACK record can be picked while

@@ -138,7 +138,6 @@ module lyr_rtx_decide
   logic [PSN_W-1:0] b_una_minus_one;
   logic             b_walk_in_window;
   logic             b_plus_in_window;
-  logic             b_replay_on;
   logic             b_live_below_plus;
   logic             b_clamp;
   logic             known_q;
@@ -214,7 +213,6 @@ module lyr_rtx_decide
       .b_una_minus_one  (b_una_minus_one),
       .b_walk_in_window (b_walk_in_window),
       .b_plus_in_window (b_plus_in_window),
-      .b_replay_on      (b_replay_on),
       .b_live_below_plus(b_live_below_plus),
       .b_clamp          (b_clamp),
       .b1_valid         (b1_valid),
@@ -349,7 +347,7 @@ module lyr_rtx_decide
       psn_plus     <= b_rec.psn_plus;
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
-      rsp_beyond   <= b_replay_on && b_live_below_plus && b_rec.is_rsp;
+      rsp_beyond   <= row_b.state == QPS_RTS && b_live_below_plus && b_rec.is_rsp;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
@@ -582,6 +580,12 @@ module lyr_rtx_decide
   a_nak_job_checked :
   assert property (@(posedge clk) disable iff (!rst_n) handoff && b_nak_job |-> nak_checked)
   else $error("lyr_rtx_decide: recovery of a NAK of QP %0d without its check", b_rec.qpn);
+
+  // nothing at or past the live PSN is acknowledged, in a replay or not
+  a_ack_below_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_DECIDE && job == JOB_ACK && !walk_drop && !clamped |-> rel_plus_raw <= rel_live)
+  else $error("lyr_rtx_decide: record of QP %0d acknowledges past the live PSN", row_key);
 
   // records of one QP reach the walk in pick order, after the last one's finish
   a_qp_order :

@@ -70,7 +70,6 @@ module lyr_rtx_rows
   localparam logic [2:0] RNR_UNLIMITED = 3'd7;
 
   logic             live_cut;
-  logic [PSN_W-1:0] horizon_gap;
   logic [PSN_W-1:0] live_next;
   logic             read_request;
   logic [      4:0] reads_issued;
@@ -87,12 +86,9 @@ module lyr_rtx_rows
   // Issue records and configuration
   // ===========================================================================
 
-  // During a replay a message's first record stands for its first packet
-  // only, while the packets after it are still below the horizon and each
-  // brings a replay record of its own.
-  assign horizon_gap = row_rdata.mode.run.horizon - iss_head.first_psn;
-  assign live_cut = iss_head.kind == ISS_MESSAGE && iss_head.wqe_op != 2'(WQE_READ)
-      && row_rdata.mode.run.replay && horizon_gap != '0 && !horizon_gap[PSN_W-1];
+  // A Send or Write record stands for its first packet only, and each packet
+  // after it brings a live record of its own.
+  assign live_cut = iss_head.kind == ISS_MESSAGE && iss_head.wqe_op != 2'(WQE_READ);
   assign live_next = live_cut ? iss_head.first_psn + 1'b1 : psn_plus;
 
   // Read requests in the list, against the QP's limit (0 stands for 16)

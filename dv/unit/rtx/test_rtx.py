@@ -260,10 +260,8 @@ class TrackingModel:
             qp.live = psn_add(last, 1)
             return
         assert first == qp.nxt, f"QP {qpn}: record starts at {first}, expected {qp.nxt}"
-        qp.live = psn_add(last, 1)
-        if (kind == ISS_MESSAGE and op != WQE_READ and qp.replay
-                and 0 < psn_diff(qp.horizon, first) < (1 << 23)):
-            qp.live = psn_add(first, 1)
+        # a Send or Write record stands for its first packet, a Read request for all its PSNs
+        qp.live = psn_add(first if op != WQE_READ else last, 1)
         if kind == ISS_MESSAGE:
             qp.tail = (wqe_idx, op, slots, first)
         else:
@@ -292,7 +290,7 @@ class TrackingModel:
             self.drops += 1
             return False
         live_offset = psn_diff(qp.live, qp.una)
-        if qp.replay and psn_diff(psn, qp.una) >= live_offset:
+        if psn_diff(psn, qp.una) >= live_offset:
             if is_rsp:
                 self.drops += 1
                 return False
@@ -370,8 +368,8 @@ class TrackingModel:
         return True
 
     def live_cut(self, qp, psn):
-        """During a replay a NAK acknowledges nothing at or past the live PSN."""
-        if qp.replay and psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
+        """A NAK acknowledges nothing at or past the live PSN."""
+        if psn_diff(psn, qp.una) > psn_diff(qp.live, qp.una):
             return qp.live
         return psn
 
@@ -932,8 +930,14 @@ class Bench:
         """The segmenter left the send state behind the record in the QP context."""
         qpn = record["qpn"]
         word = self.contexts.get(qpn, 0x5A5A << 300 | 0x33 << 100 | qpn)
-        word = field_set(word, SEND_PSN, psn_add(record["last_psn"], 1))
-        next_wqe = (record["wqe_idx"] + record["done"]) % (1 << 16)
+        first, last = record["first_psn"], record["last_psn"]
+        done = record["done"]
+        if record["kind"] == ISS_MESSAGE and record["wqe_op"] != WQE_READ:
+            # the record of a Send or Write checks in behind its first packet
+            done = int(first == last)
+            last = first
+        word = field_set(word, SEND_PSN, psn_add(last, 1))
+        next_wqe = (record["wqe_idx"] + done) % (1 << 16)
         self.contexts[qpn] = field_set(word, SEND_WQE, next_wqe)
 
     def prefetch_flush(self, qpn, idx):
@@ -1151,10 +1155,15 @@ class Requester:
         slots = rng.randint(1, 4)
         self.wqes[self.wqe_idx] = (op, slots)
         if op != WQE_READ:
-            self.bench.iss.queue.append(
-                {"kind": ISS_MESSAGE, "qpn": self.qpn, "wqe_idx": self.wqe_idx, "slots": slots,
-                 "wqe_op": op, "first_psn": self.psn, "last_psn": psn_add(self.psn, packets - 1),
-                 "done": 1})
+            record = {"kind": ISS_MESSAGE, "qpn": self.qpn, "wqe_idx": self.wqe_idx,
+                      "slots": slots, "wqe_op": op, "first_psn": self.psn,
+                      "last_psn": psn_add(self.psn, packets - 1), "done": 1}
+            self.bench.iss.queue.append(record)
+            # every packet after the first brings a live record
+            for index in range(1, packets):
+                packet = psn_add(self.psn, index)
+                self.bench.iss.queue.append(dict(record, kind=ISS_REPLAY, first_psn=packet,
+                                                 last_psn=packet, done=int(index == packets - 1)))
             self.psn = psn_add(self.psn, packets)
         else:
             cuts = sorted(rng.sample(range(1, packets), requests - 1)) if requests > 1 else []
@@ -1171,7 +1180,16 @@ class Requester:
     def issued(self, record):
         """The record has reached the design, so its PSNs may be answered."""
         first, last = record["first_psn"], record["last_psn"]
-        self.ranges.append((first, last, record["wqe_op"] == WQE_READ))
+        is_read = record["wqe_op"] == WQE_READ
+        if not is_read:
+            if record["kind"] == ISS_MESSAGE:
+                last = first
+            elif self.ranges and not self.ranges[-1][2] and psn_add(self.ranges[-1][1], 1) == first:
+                # a live record extends its message's range
+                self.ranges[-1] = (self.ranges[-1][0], last, False)
+                self.sent = psn_add(last, 1)
+                return
+        self.ranges.append((first, last, is_read))
         self.sent = psn_add(last, 1)
 
 
@@ -1518,7 +1536,7 @@ async def test_pool_fill(dut):
     assert bench.model.in_use == 4096
     for requester in requesters:
         requester.message(WQE_WRITE, 8)
-    await bench.drain(4000)
+    await bench.drain(40000)
     assert bench.model.in_use == POOL
     dut._log.info("pool holds %d entries", bench.model.in_use)
 
@@ -1700,8 +1718,8 @@ async def nak_and_wait(bench, qpn, psn, limit=400, syndrome=SYN_NAK_SEQ):
 def replay(requester, wqes, rewind, horizon=None):
     """Issue records the segmenter sends again after a rewind to (psn, wqe_idx, msg_ofs).
 
-    Below a replay horizon every packet brings a record, and a further Read request is a
-    replay record.
+    Every Send or Write packet after a message's first brings a live record. Below a replay
+    horizon a further Read request is a replay record.
     """
     psn, wqe_idx, msg_ofs, _ = rewind
     requester.psn = psn
@@ -1723,8 +1741,9 @@ def replay(requester, wqes, rewind, horizon=None):
             if first == psn:
                 queue.append(dict(record, kind=ISS_MESSAGE, first_psn=first))
             packet = psn_add(psn, 0 if first != psn else 1)
-            while psn_diff(last, packet) < (1 << 23) and below(packet):
-                queue.append(dict(record, kind=ISS_REPLAY, first_psn=packet, last_psn=packet))
+            while psn_diff(last, packet) < (1 << 23):
+                queue.append(dict(record, kind=ISS_REPLAY, first_psn=packet, last_psn=packet,
+                                  done=int(packet == last)))
                 packet = psn_add(packet, 1)
         requester.psn = psn_add(last, 1)
         requester.wqe_idx = (requester.wqe_idx + 1) % (1 << 16)
@@ -2122,13 +2141,22 @@ async def test_retry_exhaustion(dut):
     await bench.run(5)
     qp.message(WQE_WRITE, 8)
     reload.message(WQE_WRITE, 8)
+    write = [(WQE_WRITE, 6000, 6007, qp.wqes[0][1])]
+    reload_write = [(WQE_WRITE, 100, 107, reload.wqes[0][1])]
     await bench.drain(400)
 
+    async def send_again(requester, wqes, rewind):
+        replay(requester, wqes, rewind)
+        await bench.drain(400)
+        set_live_psn(bench, requester.qpn, requester.psn)
+
     # two rewinds inside the Write, a copy of the second, then no retry left
-    assert (await nak_and_wait(bench, 28, 6001))[0] == 6001
-    set_live_psn(bench, 28, 6008)
-    assert (await nak_and_wait(bench, 28, 6003))[0] == 6003
-    set_live_psn(bench, 28, 6008)
+    rewind = await nak_and_wait(bench, 28, 6001)
+    assert rewind[0] == 6001
+    await send_again(qp, write, rewind)
+    rewind = await nak_and_wait(bench, 28, 6003)
+    assert rewind[0] == 6003
+    await send_again(qp, write, rewind)
     assert await nak_and_wait(bench, 28, 6003) is None
     await nak_and_wait(bench, 28, 6005)
     await bench.drain(2000)
@@ -2138,12 +2166,14 @@ async def test_retry_exhaustion(dut):
     check_all_completed(bench, [qp])
 
     # one retry: NAK, ACK of new PSNs, NAK again, and the QP stays up
-    assert (await nak_and_wait(bench, 29, 102))[0] == 102
-    set_live_psn(bench, 29, 108)
+    rewind = await nak_and_wait(bench, 29, 102)
+    assert rewind[0] == 102
+    await send_again(reload, reload_write, rewind)
     bench.ack.queue.append({"qpn": 29, "psn": 103})
     await bench.drain(400)
-    assert (await nak_and_wait(bench, 29, 105))[0] == 105
-    set_live_psn(bench, 29, 108)
+    rewind = await nak_and_wait(bench, 29, 105)
+    assert rewind[0] == 105
+    await send_again(reload, reload_write, rewind)
     bench.ack.queue.append({"qpn": 29, "psn": 107})
     await bench.drain(400)
     assert len(bench.model.errors) == 1
@@ -2179,6 +2209,9 @@ async def test_rnr(dut):
     assert 32 not in bench.blocked and bench.timers.get(32) == (TMR_ACK, 14)
 
     # the RNR retry count is spent
+    replay(qp, [(WQE_SEND, 8000, 8000, qp.wqes[0][1]), (WQE_WRITE, 8001, 8003, qp.wqes[1][1])],
+           rewind)
+    await bench.drain(400)
     set_live_psn(bench, 32, 8004)
     await nak_and_wait(bench, 32, 8002, syndrome=SYN_RNR | 9)
     await bench.drain(2000)
@@ -2408,7 +2441,7 @@ class RewindPeer:
     """In-order responder for Sends and Writes that loses packets, answers RNR and times out.
 
     After each rewind the segmenter model sends the issue records again from the rewind PSN,
-    with a replay record per packet below the horizon.
+    with a live record for every packet after a message's first.
     """
 
     def __init__(self, bench, requesters, faults=6, lose_rate=0.0):
@@ -2433,7 +2466,10 @@ class RewindPeer:
     def issued(self, record):
         qpn = record["qpn"]
         if qpn in self.sent and record["kind"] != ISS_HOLD_ACK:
-            self.sent[qpn] = psn_add(record["last_psn"], 1)
+            last = record["last_psn"]
+            if record["kind"] == ISS_MESSAGE and record["wqe_op"] != WQE_READ:
+                last = record["first_psn"]
+            self.sent[qpn] = psn_add(last, 1)
 
     def rewound(self, outcome):
         qpn = outcome.qpn
@@ -2441,11 +2477,6 @@ class RewindPeer:
             return
         requester = self.requesters[qpn]
         self.sent[qpn] = outcome.psn
-        if outcome.kept:
-            # the rest of the message goes out again, with records only below a horizon
-            for _, first, last, _ in self.plans[qpn]:
-                if psn_diff(outcome.psn, first) <= psn_diff(last, first):
-                    self.sent[qpn] = psn_add(last, 1)
         end = requester.psn
         replay(requester, self.plans[qpn], (outcome.psn, outcome.wqe_idx, outcome.msg_ofs, 0),
                horizon=outcome.horizon if outcome.replay else None)
@@ -2828,7 +2859,8 @@ async def test_issue_during_walk(dut):
             requester.message(WQE_WRITE, 2)
     await bench.drain(4000)
     assert bench.got.get(20, 0) == 24
-    assert len(issue_cycles) == 9
+    # a message record and a live record for each two-packet Write
+    assert len(issue_cycles) == 18
 
     for requester in others:
         bench.ack.queue.append({"qpn": requester.qpn, "psn": psn_add(requester.psn, -1)})
