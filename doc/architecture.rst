@@ -120,10 +120,11 @@ for the head WQE, in parallel. Decide computes the packet from the send state: o
 extended header, AckReq, pad and the next send state. Walk cuts the payload into host reads at SGE ends and
 at 512-byte host address boundaries, so no read is longer than 16 beats and the reads of one SGE meet on beat
 boundaries. Inline payload is copied from the WQE into the inline FIFO of the payload DMA. The header
-descriptor goes to the header builder and, for the first packet of a message, an issue record goes to the
-retransmit unit. Check-in writes the new send state back. If the packet ended its WQE, the head is released to
-the prefetch unit, which clears busy in the same cycle as it updates has-work. Otherwise the segmenter clears
-busy itself.
+descriptor goes to the header builder and an issue record goes to the retransmit unit, which is a message
+record for the first packet of a message and a live record for every later packet, so the unit's live PSN
+follows the wire. Check-in writes the new send state back. If the packet ended its WQE, the head is released
+to the prefetch unit, which clears busy in the same cycle as it updates has-work. Otherwise the segmenter
+clears busy itself.
 
 The busy interlock keeps the send state free of forwarding inside the segmenter. One QP alone issues one
 packet per loop, and other QPs fill the gaps at up to one packet every two cycles.

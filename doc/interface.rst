@@ -436,9 +436,9 @@ CNT_BYTES_HI returns the captured value, so software reads the low word first.
 Two counts depend on an order that the ports do not show. A sequence error NAK accepted before the QP_CMD
 write of a MODIFY to ERROR of its QP may act before the error move, and then it counts in CNT_NAK_SEQ and its
 discarded PSNs count in CNT_RETX although they are not sent again. It may also act after the move, and then
-it is dropped and counted only in CNT_ACK_DROP_STATE. During a replay, whether an ACK past the last request
-on the wire is cut back to the live PSN or acknowledges in full depends on check-in timing, so a later copy
-of it may or may not count in CNT_ACK_DROP_WINDOW.
+it is dropped and counted only in CNT_ACK_DROP_STATE. Whether an ACK past the last request on the wire is cut
+back to the live PSN or acknowledges in full depends on check-in timing, so a later copy of it may or may not
+count in CNT_ACK_DROP_WINDOW.
 
 The counters are listed in the following table.
 
@@ -805,6 +805,10 @@ WQE order. A Read completes only when its last response has been reported by a R
 record at the expected response PSN acknowledges PSNs up to it like an ACK. ACK and READ_RSP records outside
 the window, and records for a QP not in RTS, are dropped.
 
+No record acknowledges a PSN at or past the QP's live PSN (the next PSN it sends), in a replay or not. An ACK
+or NAK in the window that names a PSN at or past the live PSN is cut back to it, so that it acknowledges only
+the PSNs before the live PSN. A READ_RSP at or past the live PSN is dropped.
+
 Completions of one QP are written in WQE order. Completions of different QPs may interleave. A completion is
 visible in host memory when its write response has returned.
 
@@ -912,11 +916,10 @@ the block follows.
 
 - A local ACK timeout or an implied sequence error starts a replay whose horizon is the live PSN before the
   rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
-  ends when the oldest unacknowledged PSN reaches the horizon. During a replay no ACK, NAK or READ_RSP
-  record acknowledges a PSN at or past the live PSN, a READ_RSP at or past it is dropped, and the window of
-  section 9.4 runs at least to the PSN before the horizon, also while nothing is tracked. A NAK in that
-  window is therefore acted on with an empty list, and a remote error NAK then takes the WQE that starts at
-  the live PSN as its cause.
+  ends when the oldest unacknowledged PSN reaches the horizon. During a replay the window of section 9.4
+  runs at least to the PSN before the horizon, also while nothing is tracked. A NAK in that window is
+  therefore acted on with an empty list, and a remote error NAK then takes the WQE that starts at the live
+  PSN as its cause.
 - During a replay a Read request that starts before the horizon asks for exactly one response.
 - A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
@@ -935,10 +938,13 @@ the block follows.
 10.1 Replay and the Read limit
 ------------------------------
 
+Every request packet sends an issue record to the retransmit unit, so that the unit follows the live PSN. A
+message's first packet sends a message record, which the unit tracks, and every later Send or Write packet
+sends a live record, which only moves the live PSN on. Every Read request, first, split or replayed, is
+tracked as a request of its own and moves the live PSN past its last PSN.
+
 While ``send.replay`` is set, a packet or Read request is before the horizon when ``(horizon - psn) mod 2^24``
-is between 1 and 2^23 - 1. A message's first packet sends its message issue record as at any other time, and
-every other packet or Read request before the horizon sends a replay issue record, so the retransmit unit
-follows the live PSN. A Read request before the horizon asks for exactly one response of ``min(MTU,
+is between 1 and 2^23 - 1. A Read request before the horizon asks for exactly one response of ``min(MTU,
 remaining length)`` bytes and takes only the credit reserved at its grant. Every check-in writes the horizon
 back unchanged and clears ``send.replay`` once the next PSN is no longer before the horizon.
 
@@ -1036,11 +1042,11 @@ Records and events that find a QP in no state to take them are handled as follow
 An implied sequence error counts once in CNT_NAK_SEQ, whether an ACK, a READ_RSP or a NAK raised it, and a
 NAK that raises one is not counted by its own kind. While out-of-order records are ignored after an implied sequence
 error or a timeout, such a record still acknowledges the PSNs before the incomplete Read and has no other
-effect. During a replay an ACK or NAK past the live PSN is cut back to it, and an ACK left with nothing to
-acknowledge is not counted as a drop. The recovery of a NAK acknowledges no further than its check did, so a
-NAK cut back at its check stays cut although the live PSN has moved on before its recovery, and a rewind in
-between cuts it back further. A READ_RSP at or past the live PSN is dropped and counted in
-CNT_ACK_DROP_WINDOW. No replay starts when the horizon equals the rewind PSN.
+effect. An ACK cut back to the live PSN with nothing left to acknowledge is not counted as a drop, and a
+READ_RSP dropped at or past the live PSN is counted in CNT_ACK_DROP_WINDOW. The recovery of a NAK
+acknowledges no further than its check did, so a NAK cut back at its check stays cut although the live PSN
+has moved on before its recovery, and a rewind in between cuts it back further. No replay starts when the
+horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n
