@@ -1042,10 +1042,10 @@ An implied sequence error counts once in CNT_NAK_SEQ, whether an ACK, a READ_RSP
 NAK that raises one is not counted by its own kind. While out-of-order records are ignored after an implied sequence
 error or a timeout, such a record still acknowledges the PSNs before the incomplete Read and has no other
 effect. An ACK cut back to the live PSN with nothing left to acknowledge is not counted as a drop, and a
-READ_RSP dropped at or past the live PSN is counted in CNT_ACK_DROP_WINDOW. The recovery of a NAK
-acknowledges no further than its check did, so a NAK cut back at its check stays cut although the live PSN
-has moved on before its recovery, and a rewind in between cuts it back further. No replay starts when the
-horizon equals the rewind PSN.
+READ_RSP dropped at or past the live PSN is counted in CNT_ACK_DROP_WINDOW. The recovery of a NAK is cut
+back against the live PSN as it stands when the recovery runs, so a NAK cut back at its check is taken
+uncut once the live PSN has passed it, and a rewind in between cuts it back further. No replay starts when
+the horizon equals the rewind PSN.
 
 The retransmit unit queues up to eight ACK and READ_RSP records, counting the ones it is working on, so
 ``tready`` for them is low only while eight are queued. With completions flowing, a record that retires n

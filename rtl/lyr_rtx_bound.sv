@@ -19,10 +19,6 @@ module lyr_rtx_bound
     input row_t row_rdata,
     input logic ack_cancel,
 
-    // acknowledged end of the last NAK that passed its check
-    input logic [PSN_W-1:0] nak_plus,
-    input logic [PSN_W-1:0] nak_walk,
-
     // finish stage, whose row is forwarded
     input logic             finish_go,
     input logic             fin_done,
@@ -59,7 +55,6 @@ module lyr_rtx_bound
   row_t c_row;
   logic first_free;
   logic second_live;
-  logic c_nak_job;
   rec_t b1_rec;
   row_t row_b1;
 
@@ -145,12 +140,6 @@ module lyr_rtx_bound
   assign c_forward  = fin_done && fin_key == c_rec.qpn;
   assign c_row      = c_forward ? row_q : row_rdata;
 
-  // The recovery job of a NAK acknowledges no further than its check did, so
-  // a NAK cut back there stays cut after the live PSN has moved on. A rewind
-  // in between can still cut it further.
-  assign c_nak_job  = c_rec.job == JOB_REC
-      && (c_rec.kind == REC_SEQ || c_rec.kind == REC_RNR || c_rec.kind == REC_FATAL);
-
   always_ff @(posedge clk) begin
     if (first_free && second_live) begin
       b_rec <= b1_rec;
@@ -158,10 +147,6 @@ module lyr_rtx_bound
     end else if (first_free && c_bound) begin
       b_rec       <= c_rec;
       b_rec.known <= c_known;
-      if (c_nak_job) begin
-        b_rec.psn_plus <= nak_plus;
-        b_rec.walk_psn <= nak_walk;
-      end
       row_b       <= c_row;
     end else if (b_forward) begin
       row_b <= row_finish;

@@ -176,8 +176,6 @@ module lyr_rtx_decide
   logic             ctx_rsp;
   logic             search_done;
   logic             apply_done;
-  logic [PSN_W-1:0] nak_plus;
-  logic [PSN_W-1:0] nak_walk;
 
   // ===========================================================================
   // Bound stage
@@ -194,8 +192,6 @@ module lyr_rtx_decide
       .c_known          (c_known),
       .row_rdata        (row_rdata),
       .ack_cancel       (ack_cancel),
-      .nak_plus         (nak_plus),
-      .nak_walk         (nak_walk),
       .finish_go        (finish_go),
       .fin_done         (fin_done),
       .fin_key          (fin_key),
@@ -379,18 +375,6 @@ module lyr_rtx_decide
     end
   end
 
-  // A NAK that passes its check leaves its acknowledged end, cut or not, for
-  // its recovery job. Only one NAK passes at a time.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nak_plus <= '0;
-      nak_walk <= '0;
-    end else if (nak_pass) begin
-      nak_plus <= walk_psn_plus;
-      nak_walk <= psn_minus(walk_psn_plus, PSN_W'(1), 1'b0);
-    end
-  end
-
   // implied sequence error seen by the walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_implied <= 1'b0;
@@ -563,23 +547,6 @@ module lyr_rtx_decide
   a_enter_kept :
   assert property (@(posedge clk) disable iff (!rst_n) enter_ack |-> !ack_cancel)
   else $error("lyr_rtx_decide: ACK record of QP %0d cancelled as it entered the walk", b_rec.qpn);
-
-  // the recovery job of a NAK takes the end that its check left
-  logic nak_checked;
-  logic b_nak_job;
-
-  assign b_nak_job = b_rec.job == JOB_REC
-      && (b_rec.kind == REC_SEQ || b_rec.kind == REC_RNR || b_rec.kind == REC_FATAL);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) nak_checked <= 1'b0;
-    else if (nak_pass) nak_checked <= 1'b1;
-    else if (handoff && b_nak_job) nak_checked <= 1'b0;
-  end
-
-  a_nak_job_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) handoff && b_nak_job |-> nak_checked)
-  else $error("lyr_rtx_decide: recovery of a NAK of QP %0d without its check", b_rec.qpn);
 
   // nothing at or past the live PSN is acknowledged, in a replay or not
   a_ack_below_live :

@@ -198,7 +198,6 @@ class QpModel:
         self.ignore = False
         self.horizon = 0
         self.live = psn
-        self.nak_cut = psn
 
 
 class Outcome:
@@ -392,7 +391,6 @@ class TrackingModel:
         if syndrome == SYN_NAK_SEQ and qp.nak_psn == psn:
             self.drops += 1
             return True
-        qp.nak_cut = self.live_cut(qp, psn)
         return False
 
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
@@ -409,8 +407,8 @@ class TrackingModel:
                 self.drops += 1
                 return Outcome("drop", qpn)
             self.naks += 1
-            # the recovery acknowledges no further than the check did
-            bound = self.live_cut(qp, qp.nak_cut)
+            # the recovery is cut back to the live PSN as it stands then
+            bound = self.live_cut(qp, psn)
             if self.ack_before(qp, bound):
                 if qp.ignore:
                     return Outcome("drop", qpn)

@@ -98,9 +98,9 @@ async def wait_rewind(bench, count, limit=600):
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_rewind_of_emptied_list(dut):
-    """During a replay a NAK at the live PSN, which the Send's last packet has just reached,
-    retires the whole list. The rewind then finds nothing tracked at the live PSN, so the send
-    state stays at the live WQE."""
+    """During a replay a NAK is checked while cut back to the live PSN, and the live PSN reaches
+    the NAK's PSN before its recovery. Its walk then retires the whole list, and the rewind finds
+    nothing tracked at the live PSN, so the send state stays at the live WQE."""
     bench = PartBench(dut, 81)
     await bench.start()
     syndromes = (SYN_NAK_SEQ, SYN_RNR | 3)
@@ -132,16 +132,18 @@ async def test_rewind_of_emptied_list(dut):
         await bench.drain(400)
         assert bench.model.qps[qpn].live == base + 1
 
-        # the Send's second packet moves the live PSN to base + 2, and a NAK there
-        # acknowledges the whole Send
+        # a NAK at base + 2 passes its check cut back to base + 1, then the Send's
+        # second packet moves the live PSN to the NAK's PSN before the recovery
+        bench.hold_delay = (30, 30)
+        rewinds = len(bench.rewinds)
+        bench.ack.queue.append({"qpn": qpn, "psn": base + 2, "syndrome": syndrome})
+        held = await bench.run(200, stop=lambda: qpn in bench.held)
+        assert held, f"NAK of QP {qpn} took no hold"
         bench.iss.queue.append(
             {"kind": ISS_REPLAY, "qpn": qpn, "wqe_idx": 0, "slots": slots[0], "wqe_op": WQE_SEND,
              "first_psn": base + 1, "last_psn": base + 1, "done": 1})
-        await bench.drain(400)
-        assert bench.model.qps[qpn].live == base + 2
-        rewinds = len(bench.rewinds)
-        bench.ack.queue.append({"qpn": qpn, "psn": base + 2, "syndrome": syndrome})
         rewind = await wait_rewind(bench, rewinds + 1)
+        bench.hold_delay = (0, 12)
         assert rewind == (base + 2, 1, 0, 0), f"QP {qpn} rewound to {rewind}"
         write = bench.qpc_writes[-1][1]
         assert field_get(write, SEND_PSN) == base + 2 and field_get(write, SEND_WQE) == 1

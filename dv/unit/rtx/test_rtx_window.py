@@ -135,10 +135,11 @@ async def test_access_nak_meets_timeout(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def test_cut_nak_keeps_its_cut(dut):
+async def test_cut_nak_follows_live(dut):
     """A timeout rewinds a Send (PSNs 0 and 1) and a Write (2 to 4) and starts a replay to 5.
     A sequence NAK at 2 is checked while the live PSN is 1, and PSN 1 is sent again before its
-    recovery runs. The recovery still acts at 1, inside the Send."""
+    recovery runs. The recovery is cut against the live PSN as it then stands, so it retires the
+    Send and leaves the send state at 2, with nothing resent."""
     bench = Bench(dut, 74)
     await bench.start()
     qp, wqes = await restart(bench, [(WQE_SEND, 2), (WQE_WRITE, 3)])
@@ -156,8 +157,8 @@ async def test_cut_nak_keeps_its_cut(dut):
     assert done, "NAK took no hold"
     bench.iss.queue.append(dict(send, kind=ISS_REPLAY, first_psn=1, last_psn=1))
     await wait_rewinds(bench, 2)
-    assert bench.rewinds[-1] == (QPN, (1, 0, 256, 1)), bench.rewinds
-    assert bench.got.get(QPN, 0) == 0
+    assert bench.rewinds[-1] == (QPN, (2, 1, 0, 0)), bench.rewinds
+    assert bench.got.get(QPN, 0) == 1
 
     bench.hold_delay = (0, 12)
     replay(qp, wqes, bench.rewinds[-1][1], horizon=5)
