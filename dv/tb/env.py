@@ -431,7 +431,7 @@ class Env:
     def _on_read_error(self, arid, addr):
         for low, high, qpn, index, first_psn in self.payload_failures:
             if low <= addr < high:
-                self.model.fail_payload(qpn, index, first_psn, self.cycle())
+                self.model.fail_payload(qpn, index, first_psn, self.cycle(), addr)
                 self.recovery_events += 1
                 return
 

@@ -316,6 +316,7 @@ class QpModel:
     most_reads: int = 0
     acked_at_modify: set = field(default_factory=set)   # WQEs that may complete SUCCESS or FLUSHED
     read_error: tuple = None                            # (WQE index, log PSN) of a report not yet moved
+    halt_psn: int = None                                # failed request packet, nothing from it on may leave
 
 
 @dataclass
@@ -461,6 +462,9 @@ class RequesterModel:
         qp = self.qps[qpn]
         faults = []
         timing = []
+        if qp.halt_psn is not None and not before(packet.psn, qp.halt_psn):
+            return [f"QP {qpn}: request {packet.describe()} sent after the failed payload read of "
+                    f"PSN 0x{qp.halt_psn:06x}"]
         if qp.state != QPS_RTS:
             late = cycle is not None and qp.error_cycle is not None and cycle - qp.error_cycle > STRAGGLER_CYCLES
             if qp.state == QPS_RESET:
@@ -913,12 +917,29 @@ class RequesterModel:
         qp.acked_at_modify.clear()
         return flushed
 
-    def fail_payload(self, qpn, index, first_psn, cycle):
-        """A payload read of WQE index returned an error. The report stays pending until the QP's
-        error move, and a second report of the QP is dropped meanwhile."""
+    def fail_payload(self, qpn, index, first_psn, cycle, addr=None):
+        """A payload read at addr of WQE index, whose first PSN is first_psn, returned an error. The
+        report stays pending until the QP's error move, and a second report of the QP is dropped
+        meanwhile. The failed packet and every later request packet of the QP stay off the wire
+        until its context is written again, whatever the QP's state."""
         qp = self.qps[qpn]
+        failed = self._failed_psn(qp, index, first_psn, addr)
+        if failed is not None and (qp.halt_psn is None or before(failed, qp.halt_psn)):
+            qp.halt_psn = failed
         if qp.state == QPS_RTS and qp.read_error is None:
             qp.read_error = (index, first_psn)
+
+    def _failed_psn(self, qp, index, first_psn, addr):
+        """PSN of the packet of WQE index whose payload includes the byte at addr."""
+        posted = next((p for p in qp.order if p.index == index), None)
+        if addr is None or posted is None or posted.wqe.inline is not None:
+            return None
+        offset = 0
+        for sge in posted.wqe.sges:
+            if sge.length and sge.addr <= addr < sge.addr + sge.length:
+                return psn_add(first_psn, (offset + addr - sge.addr) // qp.config.mtu)
+            offset += sge.length
+        return None
 
     def move_pending(self, qpn, cycle):
         """A completion of the QP is taken as the sign that its pending read error has been moved.
