@@ -93,6 +93,7 @@ def module_settings(path):
                 "SOURCES",
                 "PARAMETERS",
                 "DEFINES",
+                "SIM_SEEDS",
             ):
                 settings[target.id] = ast.literal_eval(node.value)
     return settings
@@ -246,11 +247,24 @@ def build_job(target, options):
 
 
 def test_job(target, module_path, options):
+    # A module that names SIM_SEEDS runs once on each of them in place of the run's seed, so that
+    # its tests start from several random initial states
+    seeds = module_settings(module_path).get("SIM_SEEDS")
+    if seeds and "seed_dir" not in options:
+        outcomes = []
+        for seed in seeds:
+            for outcome in test_job(target, module_path, dict(options, seed=seed, seed_dir=f"seed_{seed}")):
+                outcome.test_id += f"[seed {seed}]"
+                outcomes.append(outcome)
+        return outcomes
+
     started = time.monotonic()
     module = module_path.stem
     test_dir = target.build_dir / module
     if target.kind == "unit" and module == f"test_{target.name}":
         test_dir = target.build_dir
+    if "seed_dir" in options:
+        test_dir = test_dir / options["seed_dir"]
     test_dir.mkdir(parents=True, exist_ok=True)
     sys.path[:] = [str(module_path.parent), str(DV)] + [
         entry for entry in sys.path if not entry.startswith(str(DV))
