@@ -24,7 +24,8 @@ Every top-level test checks the following on every frame and completion:
   ARUSER, no burst across 4 KB or a 512-byte payload boundary, one-beat completion writes),
 - QP context accesses stay at or below two per packet from the end of QP setup.
 
-Tests run with assertions on, from a random initial state, on fixed seeds.
+Tests run with assertions on, from a random initial state, on fixed seeds. The seed also selects the
+simulator's initial state, and a test module that names ``SIM_SEEDS`` is run once on each of them.
 
 2. Directed tests
 =================
@@ -136,11 +137,29 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_errors::test_payload_read_error``         | read error on the second of three WQEs           |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_read_failures::``                         | a failed Read response packet is the only packet |
+| ``test_response_failure_alone``                        | missing, and nothing is reported                 |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_read_failures::``                         | a Write posted while a failing Read response     |
+| ``test_response_failure_then_write``                   | read is outstanding is sent and completes, the   |
+|                                                        | QP stays in RTS                                  |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_read_failures::``                         | every Read response of a QP whose request packet |
+| ``test_request_failure_then_responses``                | failed its read is sent                          |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_read_failures::``                         | no inline, Read or zero-length request packet    |
+| ``test_nothing_after_failed_request``                  | leaves after a failed one, so the wire skips no  |
+|                                                        | PSN                                              |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_errors::test_cq_full_during_recovery``    | a NAK waiting behind a full CQ                   |
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_errors::test_error_reset_busy_qps``,      | repeated error and reset of busy QPs, credits    |
 | ``test_reset_doorbell_first_cycle``,                   | back to 4,096, a doorbell in the first cycle     |
 | ``test_error_log_overrun``                             | after a reset, error log overrun                 |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_empty_moves::``                           | MODIFY to ERROR and to RESET of QPs with nothing |
+| ``test_moves_of_emptied_qps``                          | tracked, from four power-up states (simulator    |
+|                                                        | seeds 1, 3, 5 and 7)                             |
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_timeouts::test_ack_timeout``,             | lost ACKs ending in a timeout, a lost            |
 | ``test_lost_retransmission``,                          | retransmission, retry exhaustion by timeouts and |
@@ -151,6 +170,10 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 | ``tests/test_timeouts::test_rnr_delay``,               | RNR delay against the timer table, many QPs in   |
 | ``test_rnr_many_waits``, ``test_rnr_exhausted``,       | RNR waits, RNR retry exhaustion, MODIFY to ERROR |
 | ``test_rnr_then_modify_error``                         | during an RNR wait                               |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_rnr_wait::test_rnr_wait_holds_no_slots``  | eight QPs in an RNR wait with timer code 0 hold  |
+|                                                        | no WQE slots, and a ninth QP's four-slot Send    |
+|                                                        | leaves within 1,000 cycles                       |
 +--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_timeouts::test_max_rd``,                  | the Read limit, credit exhaustion with long      |
 | ``test_credit_exhaustion_reads_nak``                   | Reads and a NAK on another message               |
@@ -209,6 +232,10 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 |                                                        | APB access and a record in the first cycle after |
 |                                                        | reset, QP WRITE and RESET with a doorbell in the |
 |                                                        | first cycle after                                |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_reset::test_record_ready_when_idle``      | the record port ready in 100 idle cycles after   |
+|                                                        | setup, and an ACK record taken in its first      |
+|                                                        | cycle                                            |
 +--------------------------------------------------------+--------------------------------------------------+
 
 5. Formal proofs

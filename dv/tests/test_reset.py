@@ -16,6 +16,7 @@ from tb.system import apb_pin_access, doorbell_word, forget_qp
 ACCEPT_SIGNALS = ("s_apb_pready", "s_axis_rec_tready", "m_axi_rready", "m_axi_bready")
 OFFER_SIGNALS = ("m_axis_tx_tvalid", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid")
 SYNC_STAGES = 2
+IDLE_CYCLES = 100
 
 
 def quiet_faults(dut, when):
@@ -160,6 +161,35 @@ async def test_reset_repeated(dut):
         await env.post(1 + index % 2, env.send_wqe(env.rng.randrange(0, 1000)))
     await env.wait_done(budget=100000)
     await env.finish("reset_repeated")
+
+
+@cocotb.test()
+async def test_record_ready_when_idle(dut):
+    """After reset and QP setup the record port is ready in each of 100 idle cycles, and an ACK
+    record offered after them is accepted in its first cycle."""
+    env = Env(dut, seed=906)
+    await env.start()
+    qpn = 3
+    await env.add_qp(qpn, pmtu=2)
+    await env.mark_setup_done()
+
+    refused = []
+    for cycle in range(IDLE_CYCLES):
+        await RisingEdge(dut.clk)
+        if not to_int(dut.s_axis_rec_tready.value):
+            refused.append(cycle)
+    if refused:
+        env.checker.fault(f"s_axis_rec_tready low in {len(refused)} of {IDLE_CYCLES} idle cycles after setup, "
+                          f"first {refused[0]}")
+
+    pending = env.records.send(Record(L.REC_ACK, qpn=qpn, psn=env.qps[qpn].config.psn, syndrome=L.SYN_ACK))
+    accepted = await env.accepted(pending)
+    if accepted - pending.offer_cycle != 1:
+        env.checker.fault(f"the first ACK record after idle cycles accepted {accepted - pending.offer_cycle} "
+                          "cycles after it was offered, expected in its first cycle")
+    await ClockCycles(dut.clk, 100)
+    await env.check_counters(["ack_drop_window"])
+    await env.finish("record_ready_when_idle")
 
 
 # -----------------------------------------------------------------------------
