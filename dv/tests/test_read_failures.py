@@ -185,12 +185,15 @@ async def test_nothing_after_failed_request(dut):
     source = env.buffer(8 * 256)
     write = await env.post(qpn, env.write_wqe(8 * 256, sges=[source]), ring=False)
     env.fail_payload(qpn, write, Sge(source.addr + 7 * 256, 256, source.lkey), base)
-    env.unsent_packets += 1
     later = [
         await env.post(qpn, env.send_wqe(64, inline=True), ring=False),
         await env.post(qpn, env.read_wqe(600), ring=False),
         await env.post(qpn, env.send_wqe(0), ring=False),
     ]
+
+    # the packets behind the failed one can be checked in before the QP is held, and each costs
+    # its two context accesses although it never leaves
+    env.unsent_packets += 1 + len(later)
     await env.doorbell(qpn)
     await wait_error(env, qpn, "payload read error")
     await env.wait_done(budget=20000)
