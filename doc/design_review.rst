@@ -19,7 +19,9 @@ segmenter's front end, each with its failing case worked through the design, and
 the pipeline model. The cases P14 to P18 come from a code review of the staged memory commands of the
 retransmit unit (read stage, two-slot bound stage and early head read), each with its failing case worked
 through the design, and P19 from the pipeline model with three ACK records. The cases S1 to S7 come from the unit-by-unit layout, equivalence and netlist
-sign-off and from the mutant runs, each with the run that showed it.
+sign-off and from the mutant runs, each with the run that showed it. The cases D1 to D9 come from directed
+tests at the block's ports on version 1.0, each with its failing case, and D10 and D11 from a reading of
+the mends of D2 against the retransmit unit's moves.
 
 2. Findings
 ===========
@@ -452,3 +454,95 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A mutant row may name a SymbiYosys miter of the two copies proved from reset by k-induction, with
        every other register asserted equal. It passes only on a PASS with exit code 0.
      - ``make mutants`` (M62)
+   * - D1
+     - One QP at MTU 256 has a 1,536-byte Write (PSNs 0 to 5) and an inline Send (PSN 6) on the wire. A
+       sequence NAK at 2 rewinds to 2, and a NAK at 3 in the next cycle passes the window, which ran to the
+       Write's last PSN, and returns PSN 2's credit again. An ACK at PSN 30 after six packets of a
+       40-packet Write returns 31 credits for 6 taken.
+     - high
+     - Every request packet sends an issue record, so the retransmit unit follows the live PSN, and every
+       ACK and NAK past it is cut back to it, in a replay or not. A READ_RSP at or past it is dropped. A
+       NAK's recovery is cut against the live PSN as it stands when the recovery runs.
+     - ``tests/test_recovery_meets::test_reordered_nak_pair``, ``test_ack_past_live_unsent``;
+       ``unit/rtx::test_naks_back_to_back``, ``test_ack_past_live``, ``test_cut_nak_follows_live``
+   * - D2
+     - A MODIFY reads the QP context, an ACK timeout rewinds the QP and writes its send state, and the
+       MODIFY writes back the old send state. The error move then returns the rewound credits again, and
+       a MODIFY to INIT, RTR or RTS would make the QP skip the rewound PSNs.
+     - high
+     - The context RAM has one write enable for each half of the word. A rewind writes the send half, a
+       MODIFY to INIT, RTR or RTS the state half, and a MODIFY to ERROR or RESET makes no access, because
+       its move writes the state after any recovery of the QP.
+     - ``tests/test_recovery_meets::test_modify_meets_timeout``, ``test_modify_after_rnr``,
+       ``test_modify_rts_meets_timeout``; ``unit/qpc::test_lane_writes``; ``unit/regs::test_modify_keeps_send_half``
+   * - D3
+     - A remote access NAK is accepted just before an ACK timeout rewind empties the QP's list, and its
+       recovery drops it for the empty list, so the Send ends with RETRY_EXCEEDED. A sequence NAK checked
+       during a replay is walked once the live PSN has reached it, empties the list, and the rewind takes
+       a freed entry's WQE index into the send state.
+     - high
+     - During a replay a NAK in the window is taken with nothing tracked, with the send state's WQE as the
+       cause. A rewind of an empty list leaves the send state at the live position.
+     - ``tests/test_recovery_meets::test_access_nak_meets_timeout``, ``test_sequence_nak_during_replay``;
+       ``unit/rtx::test_access_nak_meets_timeout``, ``test_rewind_of_emptied_list``
+   * - D4
+     - The payload read of a BUILD_RD packet fails, and every later packet of the QP is dropped, response
+       packets and request packets alike, without a report.
+     - high
+     - A failure spreads only from a failed request packet, and only to request packets.
+     - ``tests/test_read_failures::test_response_failure_alone``, ``test_response_failure_then_write``,
+       ``test_request_failure_then_responses``; ``unit/dma::test_failed_response_alone``
+   * - D5
+     - Eight QPs get RNR NAKs with the longest delay, refetch their WQEs at once and keep the shared buffer
+       at its reserve, so a ninth QP's WQE is not fetched for the whole delay.
+     - high
+     - A QP that the retransmit unit blocks outside flush mode fetches nothing and takes no slots. The block
+       clear asks for a fetch, which starts at the rewound ring index.
+     - ``tests/test_rnr_wait::test_rnr_wait_holds_no_slots``; ``unit/prefetch::test_rnr_wait_fetches_nothing``;
+       ``unit/sched::test_unblock_refetch``
+   * - D6
+     - A Write's last payload read fails, and the Read request and zero-length Send behind it leave, so the
+       wire skips PSNs.
+     - high
+     - Every request packet passes the payload DMA's packet slots, a packet without payload as one empty
+       command, so the halt of its QP withholds it in order.
+     - ``tests/test_read_failures::test_nothing_after_failed_request``; ``unit/dma::test_halt_without_payload``;
+       ``unit/seg::test_empty_requests``
+   * - D7
+     - After reset a unit with no input valid gets no clock edge, because its clock enable's reset term falls
+       at the releasing edge, so the record port's ``tready`` stays low until a record is offered.
+     - medium
+     - The reset term of every unit clock enable lasts until the cycle after the release.
+     - ``tests/test_reset::test_record_ready_when_idle``
+   * - D8
+     - The last entry of a QP's list retires, and the row's head takes the tail's link word, which was never
+       written. A later error or reset move reads the tracking RAMs at that address, out of range on some
+       power-up contents.
+     - medium
+     - A list that empties keeps its retired tail as its head, and the head step reads nothing for an empty
+       list.
+     - ``tests/test_empty_moves::test_moves_of_emptied_qps``; ``unit/rtx::test_move_of_emptied_list``
+   * - D9
+     - The unit constraints set no port load or input edge, and time each unit's ``active`` output against
+       a port clock with the unit's tree latency, although it is latched by a clock gate in front of that
+       tree.
+     - medium
+     - Every port is loaded with 9.2 fF and every input has a 72 ps (slow) and 25 ps (fast) edge. The
+       ``active`` outputs count from an ungated gate clock, and the synthesis of the whole design times a
+       clock gating check at each gate.
+     - ``make synth``; ``make pnr``, every unit
+   * - D10
+     - A MODIFY to RESET is written while an error move of the same QP waits on a full CQ between its
+       context read and write. The move then writes back state ERROR over the new state.
+     - medium
+     - As D2, a MODIFY to ERROR or RESET leaves the context write to its own move, which runs after the
+       one under way.
+     - ``unit/regs::test_qp_commands``; ``unit/rtx::test_modify_reset``. No top-level test makes the two
+       meet.
+   * - D11
+     - A MODIFY to RTS of a QP in RTS meets an error move of that QP. Its state write can land after the
+       move's, and the QP is then in RTS with its WQEs flushed.
+     - low
+     - None in the design. A MODIFY to INIT, RTR or RTS is meant for a QP with no outstanding work, as the
+       interface specification states (section 5.2).
+     - none
