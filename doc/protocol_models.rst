@@ -587,7 +587,9 @@ become duplicates at the responder. During a replay the following rules apply.
   dropped.
 - The acknowledgement window runs at least to the PSN before the horizon.
 
-Each of these rules was needed (section 4).
+Each of these rules was needed (section 4). The block applies the first two outside a replay as well, because
+a reordering network can bring a record past the live PSN at any time, such as a NAK at PSN 3 just after a
+sequence NAK at 2 has rewound the QP to 2. The models check them during a replay only.
 
 5.2 Repeated Read requests
 --------------------------
