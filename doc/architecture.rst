@@ -157,6 +157,12 @@ Reads return out of order by ID and are written to their region. A packet is rel
 when all its reads have returned, so a frame never waits for the host in the middle. The aligner rotates each
 read's bytes from its host lane to its frame lane.
 
+A payload read error marks its packet failed. A failed request packet halts its QP, so every later request
+packet of the QP is dropped until the QP's context is written again, and a failed response packet is dropped
+alone. A request packet without payload passes the packet slots as one empty command, so the halt reaches it
+in packet order, and the closer merges its one empty beat with the header. A response packet without payload
+does not pass the payload DMA.
+
 The AXI master shares its read address channel between payload reads and WQE fetches. When both wait, they
 are served in turn, so neither client is granted twice in a row while the other waits.
 
@@ -222,7 +228,10 @@ that runs only while a timer is armed.
 The prefetch unit serves the three flush modes. A rewind refetches and sends again, an error flush refetches
 in flush mode and turns every complete WQE into a flush record (``lyr_wqe_prefetch_drain``), and a reset
 flush stops fetching until the QP is configured again. A flush record goes to the retransmit unit with no QP
-context access, which completes it with the recorded cause or as flushed.
+context access, which completes it with the recorded cause or as flushed. The scheduler passes its bitmap of
+QPs blocked by the retransmit unit to the prefetch unit, and a blocked QP outside flush mode, which is one in
+an RNR wait, fetches nothing and takes no slots. The block clear asks for a fetch, which starts at the ring
+index that the rewind flush left.
 
 4.2 Record pipeline
 -------------------
