@@ -1263,11 +1263,11 @@ and the make target that measured each one.
 +----------------------+------------------------------+-----------------------------------------------+
 | inline Send latency  | first byte accepted by the   | 64-byte inline Send, WQE already in the       |
 |                      | MAC within 40 cycles of the  | buffer, MAC ready. No port shows the grant.   |
-|                      | grant                        | With no other QP ready, the grant comes 4     |
+|                      | grant                        | With no other QP ready, the grant comes 3     |
 |                      |                              | cycles after the clock edge that completes    |
 |                      |                              | the APB write setting CTRL.ENABLE (``pready`` |
 |                      |                              | high), so the first byte is accepted within   |
-|                      |                              | 44 cycles of that edge                        |
+|                      |                              | 43 cycles of that edge                        |
 +----------------------+------------------------------+-----------------------------------------------+
 | QP context accesses  | at most 2 per packet         | CNT_QPC_ACCESS from the end of QP setup, in   |
 |                      |                              | every top-level traffic test. Each rewind,    |
