@@ -22,7 +22,9 @@ PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_BLOCK)/base
 
 # PNR_TOOL fits the synthesis estimate of wires and clock tree to this router.
 # The hook after the flow's netlist step gives the port clock of the SDC the
-# arrival time of the clock tree from then on.
+# arrival time of the clock tree from then on. A unit's skew limit in the
+# layout config (CTS_MAX_SKEW) is passed to the tree builder, and a unit
+# without one keeps the flow's own tree arguments.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
                PNR_UNIT=$(PNR_BLOCK) \
@@ -30,7 +32,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                OPENROAD_EXE=$(PNR_ROUTER) \
                NUM_CORES=$(PNR_THREADS) \
                PNR_TOOL=laypnr \
-               POST_SYNTH_TCL=$(CURDIR)/tools/pnr/align_port_clock.tcl
+               POST_SYNTH_TCL=$(CURDIR)/tools/pnr/align_port_clock.tcl \
+               CTS_ARGS='$$(if $$(CTS_MAX_SKEW),-max_skew $$(CTS_MAX_SKEW))'
 
 # =============================================================================
 # Steps
