@@ -120,6 +120,15 @@ HOLD_MARGIN_lyr_rtx = 40
 export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_UNIT)),0)
 export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 
+# clock tree skew
+# An output is captured at the port clock's early latency, so a path from a
+# flop late in the tree loses the tree's spread. The prefetch's tree spread by
+# 95 ps, and release_ready, driven from a late flop, missed its budget by 16 ps
+# at WC, so that tree is built with its skew bounded.
+CTS_SKEW_lyr_wqe_prefetch = 50
+
+export CTS_MAX_SKEW = $(CTS_SKEW_$(PNR_UNIT))
+
 # The flow's hold repair stops at buffers for 20 % of the cells, which left
 # register paths short of hold at BC, so hold is repaired once more after the
 # clock tree without that cap.
