@@ -121,11 +121,13 @@ export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_UNIT)),0)
 export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 
 # clock tree skew
-# An output is captured at the port clock's early latency, so a path from a
-# flop late in the tree loses the tree's spread. The prefetch's tree spread by
-# 95 ps, and release_ready, driven from a late flop, missed its budget by 16 ps
-# at WC, so that tree is built with its skew bounded.
+# An output is captured at the port clock's early latency and an input is
+# launched at its late latency, so a port path loses the spread of the tree.
+# The prefetch's tree spread by 95 ps and the segmenter's by 215 ps, and their
+# port paths missed setup at WC by up to 16 ps and 13 ps, so these trees are
+# built with their skew bounded.
 CTS_SKEW_lyr_wqe_prefetch = 50
+CTS_SKEW_lyr_segmenter    = 50
 
 export CTS_MAX_SKEW = $(CTS_SKEW_$(PNR_UNIT))
 
