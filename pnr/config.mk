@@ -123,13 +123,12 @@ export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 # clock tree skew
 # An output is captured at the port clock's early latency and an input is
 # launched at its late latency, so a port path loses the spread of the tree.
-# The trees of the prefetch, the segmenter and the retransmit unit spread by
-# 95, 215 and 125 ps, and their port paths missed setup at WC by up to 16, 13
-# and 4.6 ps, the retransmit unit's behind the hold buffers of its return
-# input, so these trees are built with their skew bounded.
+# The prefetch's tree spread by 95 ps and the segmenter's by 215 ps, and their
+# port paths missed setup at WC by up to 16 ps and 13 ps, so these trees are
+# built with their skew bounded. The retransmit unit keeps its free tree, whose
+# port paths missed by less than with the bound.
 CTS_SKEW_lyr_wqe_prefetch = 50
 CTS_SKEW_lyr_segmenter    = 50
-CTS_SKEW_lyr_rtx          = 50
 
 export CTS_MAX_SKEW = $(CTS_SKEW_$(PNR_UNIT))
 
