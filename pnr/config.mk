@@ -120,6 +120,18 @@ HOLD_MARGIN_lyr_rtx = 40
 export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_UNIT)),0)
 export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 
+# clock tree skew
+# An output is captured at the port clock's early latency and an input is
+# launched at its late latency, so a port path loses the spread of the tree.
+# The prefetch's tree spread by 95 ps and the segmenter's by 215 ps, and their
+# port paths missed setup at WC by up to 16 ps and 13 ps, so these trees are
+# built with their skew bounded. The retransmit unit keeps its free tree, whose
+# port paths missed by less than with the bound.
+CTS_SKEW_lyr_wqe_prefetch = 50
+CTS_SKEW_lyr_segmenter    = 50
+
+export CTS_MAX_SKEW = $(CTS_SKEW_$(PNR_UNIT))
+
 # The flow's hold repair stops at buffers for 20 % of the cells, which left
 # register paths short of hold at BC, so hold is repaired once more after the
 # clock tree without that cap.
