@@ -724,22 +724,19 @@ arrive after a replay has been sent in full. The directed test
 -----------
 
 The figures of the last full run are listed in the following table. The run was ``make coverage`` on the
-RTL of version 1.0, and it passed all 304 unit and top-level tests. No line, branch or cover point is
-excluded.
+final RTL, and it passed all 340 unit and top-level tests. No line, branch or cover point is excluded.
 
 +----------------+----------------------------+--------------+
 | Measure        | Result                     | Goal         |
 +================+============================+==============+
-| line           | 96.5% (4,232 of 4,384)     | 90%          |
+| line           | 96.6% (4,273 of 4,425)     | 90%          |
 +----------------+----------------------------+--------------+
-| branch         | 96.4% (5,127 of 5,318)     | 90%          |
+| branch         | 96.4% (5,179 of 5,374)     | 90%          |
 +----------------+----------------------------+--------------+
-| cover points   | 112 of 112 hit             | every point  |
+| cover points   | 113 of 113 hit             | every point  |
 +----------------+----------------------------+--------------+
 
-When last counted, on an earlier RTL, fourteen points were hit by one test each, so a change to that test
-can lose them: ``wire.ackreq_interval``,
-``wqe.sge_list_short``, ``doorbell.queue_full``, ``credit.exhausted``, ``nak.sequence_copy``,
-``nak.rnr_unlimited``, ``nak.implied_by_read_response``, ``nak.implied_by_nak``, ``replay.clamp``,
-``replay.ignore``, ``cqe.retry_exceeded_nak``, ``cqe.rnr_retry_exceeded``, ``qp.modify_reset`` and
+In that run nine points were hit by one test each, so a change to that test can lose them:
+``wire.ackreq_interval``, ``wqe.sge_list_short``, ``doorbell.queue_full``, ``credit.exhausted``,
+``nak.rnr_unlimited``, ``nak.implied_by_nak``, ``cqe.retry_exceeded_nak``, ``cqe.rnr_retry_exceeded`` and
 ``error_log.rnr_retry_exceeded``.
