@@ -815,10 +815,11 @@ visible in host memory when its write response has returned.
 9.5 Payload read errors
 -----------------------
 
-A payload read that returns an error response marks its packet failed. A failed packet is not sent, and
-neither is any later request packet of the same QP before the QP's context is written again. The QP is moved
-to error with that packet's WQE as the cause (status LOCAL_ACCESS_ERROR). A failed Read response packet is
-not sent and not reported. A response packet neither spreads a failure nor is withheld by one.
+A payload read that returns an error response marks its packet failed, and a failed packet is not sent.
+After a failed request packet, no later request packet of the same QP is sent before the QP's context is
+written again, and the QP is moved to error with that packet's WQE as the cause (status
+LOCAL_ACCESS_ERROR). A failed Read response packet is not reported, and a response packet is never withheld
+by a failure.
 
 The payload DMA never waits to report a failed packet, whatever recovery is under way. The retransmit unit
 keeps one pending report per QP and moves the pending QPs to error one at a time, in round-robin order of QP
