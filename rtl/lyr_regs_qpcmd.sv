@@ -193,10 +193,10 @@ module lyr_regs_qpcmd
   // Context word
   // ===========================================================================
 
-  // A WRITE starts from the image with the send position reset. A MODIFY
-  // starts from the stored word with the new state, and writes back only the
-  // half that holds the state, because a rewind of the QP can write the send
-  // half between the read and the write.
+  // A WRITE starts from the image with the send position reset. A MODIFY to
+  // INIT, RTR or RTS starts from the stored word with the new state, and
+  // writes back only the half that holds the state, because a rewind of the QP
+  // can write the send half between the read and the write.
   always_ff @(posedge clk) begin
     if (state == CMD_IDLE && start && start_cmd == QPCMD_WRITE) begin
       work              <= image;
