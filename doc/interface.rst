@@ -917,14 +917,20 @@ the block follows.
 - A local ACK timeout or an implied sequence error starts a replay whose horizon is the live PSN before the
   rewind. A rewind during a replay keeps it and moves the horizon on if the live PSN is further. The replay
   ends when the oldest unacknowledged PSN reaches the horizon. During a replay the window of section 9.4
-  runs at least to the PSN before the horizon, also while nothing is tracked. A NAK in that window is
-  therefore acted on with an empty list, and a remote error NAK then takes the WQE that starts at the live
-  PSN as its cause.
+  runs at least to the PSN before the horizon, also while nothing is tracked. A NAK in that window that is
+  not out of order (next rule) is therefore acted on with an empty list, and a remote error NAK then takes
+  the WQE that starts at the live PSN as its cause.
 - During a replay a Read request that starts before the horizon asks for exactly one response.
 - A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
   rewind has happened, later out-of-order ACKs, NAKs and responses of the QP are ignored until the expected
-  response arrives or the replay ends.
+  response arrives or the replay ends. The incomplete Reads are the tracked ones and, while nothing is
+  tracked, a Read that a rewind to its first PSN has left unsent. The expected response of that Read is the
+  live PSN until its request is sent again. With nothing tracked there is nothing to rewind, so a NAK past
+  the live PSN that passes the check of section 10.4 is then dropped and not counted, whether or not records
+  are being ignored. A Read that a rewind left unsent behind another message is not known to the block
+  until its request is sent again, so a NAK past its expected response before then is acted on, cut back to
+  the live PSN.
 - A sequence error NAK at the PSN of the QP's last sequence error rewind, with no new PSN acknowledged since,
   is a copy and is dropped.
 - The retry count and the RNR retry count reload from the QP context whenever an ACK or READ_RSP record

@@ -198,6 +198,7 @@ module lyr_rtx
   logic                         decide_done;
   logic                         nak_pass;
   logic                         nak_settled;
+  logic                         nak_stale;
   logic                         fire_write;
 
   // retirement walk
@@ -468,6 +469,7 @@ module lyr_rtx
       .decide_done  (decide_done),
       .nak_pass     (nak_pass),
       .nak_settled  (nak_settled),
+      .nak_stale    (nak_stale),
       .fire_write   (fire_write),
       .pool_rdata   (pool_rdata),
       .link_rdata   (link_rdata),
@@ -586,6 +588,7 @@ module lyr_rtx
       .state_drop      (state_drop),
       .bad_rsp         (bad_rsp),
       .nak_settled     (nak_settled),
+      .nak_stale       (nak_stale),
       .implied         (implied),
       .fire_write      (fire_write),
       .una_abs         (una_abs),

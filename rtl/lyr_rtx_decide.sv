@@ -68,6 +68,7 @@ module lyr_rtx_decide
     output logic                   decide_done,
     output logic                   nak_pass,
     output logic                   nak_settled,
+    output logic                   nak_stale,
     output logic                   fire_write,
 
     // retirement walk
@@ -150,6 +151,7 @@ module lyr_rtx_decide
   logic             window_hit;
   logic             nak_window;
   logic             rsp_beyond;
+  logic             past_unsent;
   logic             clamped;
   logic [PSN_W-1:0] rel_psn_raw;
   logic [PSN_W-1:0] rel_plus_raw;
@@ -237,6 +239,12 @@ module lyr_rtx_decide
   assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
   assign nak_skip = plus_zero;
 
+  // With nothing tracked, a NAK past the live PSN passes the response that a
+  // Read left unsent there by the last rewind still owes. Like a NAK whose
+  // walk passes a tracked Read's response, it acknowledges nothing new and is
+  // dropped without a hold or a count.
+  assign nak_stale = rec_is_nak && past_unsent;
+
   always_comb begin
     unique case (rec_kind)
       REC_SEQ: begin
@@ -255,7 +263,7 @@ module lyr_rtx_decide
 
   // A NAK counts by its own kind once its walk has shown that it passes no
   // missing Read response. One that does counts as the implied sequence error.
-  assign nak_settled = decide_rec && !rec_drop && rec_is_nak && nak_skip
+  assign nak_settled = decide_rec && !rec_drop && !nak_stale && rec_is_nak && nak_skip
       || finish_go && fin_job == JOB_REC && rec_is_nak && !walk_implied;
 
   assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
@@ -263,8 +271,8 @@ module lyr_rtx_decide
 
   // A NAK first passes through the ACK path, which reads its row and drops it
   // there when it cannot act. Only a NAK that can act asks for a hold.
-  assign nak_pass = decide_check && !rec_drop;
-  assign decide_done = decide_ack && walk_skip || decide_check && rec_drop;
+  assign nak_pass = decide_check && !rec_drop && !nak_stale;
+  assign decide_done = decide_ack && walk_skip || decide_check && (rec_drop || nak_stale);
   assign w_stop = state == ST_WALK && stop;
 
   // The next record enters in the cycle after a stop, unless the walk saw a
@@ -289,7 +297,7 @@ module lyr_rtx_decide
         ST_DECIDE: begin
           if (job == JOB_FIRE) state <= ST_IDLE;
           else if (job == JOB_ACK && walk_skip) state <= handoff ? ST_DECIDE : ST_IDLE;
-          else if (job == JOB_REC && rec_drop) state <= ST_RELEASE;
+          else if (job == JOB_REC && (rec_drop || nak_stale)) state <= ST_RELEASE;
           else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
           else if (first_read || resume) state <= ST_WALK;
         end
@@ -329,6 +337,7 @@ module lyr_rtx_decide
       window_hit   <= 1'b0;
       nak_window   <= 1'b0;
       rsp_beyond   <= 1'b0;
+      past_unsent  <= 1'b0;
       clamped      <= 1'b0;
     end else if (handoff) begin
       job          <= b_rec.job;
@@ -344,6 +353,7 @@ module lyr_rtx_decide
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
       rsp_beyond   <= row_b.state == QPS_RTS && b_live_below_plus && b_rec.is_rsp;
+      past_unsent  <= b_clamp && row_b.empty && row_b.mode.run.unsent;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
@@ -555,6 +565,10 @@ module lyr_rtx_decide
   else $error("lyr_rtx_decide: record of QP %0d acknowledges past the live PSN", row_key);
 
   // records of one QP reach the walk in pick order, after the last one's finish
+  a_stale_no_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_rec && nak_stale |-> nak_skip)
+  else $error("lyr_rtx_decide: NAK of QP %0d past an unsent Read would walk", row_key);
+
   a_qp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       handoff |-> !(fin_valid && fin_key == b_rec.qpn)

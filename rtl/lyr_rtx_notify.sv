@@ -53,6 +53,7 @@ module lyr_rtx_notify
     input logic [      2:0] cause_status,
     input logic [PSN_W-1:0] err_psn,
     input logic             nak_settled,
+    input logic             nak_stale,
     input logic             take_junk,
     input logic             implied,
     input logic             rd_err_taken,
@@ -234,7 +235,7 @@ module lyr_rtx_notify
   logic nak_code_access;
   logic nak_code_op;
 
-  assign rec_taken = decide_rec && !rec_drop;
+  assign rec_taken = decide_rec && !rec_drop && !nak_stale;
   assign nak_code_access = rec_code == 5'd2;
   assign nak_code_op = rec_code == 5'd3;
 

@@ -117,7 +117,10 @@ module lyr_rtx_rows
         row_update.count = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
         row_update.nxt   = psn_plus;
         row_update.reads = reads_issued;
-        if (row_rdata.state == QPS_RTS) row_update.mode.run.live = live_next;
+        if (row_rdata.state == QPS_RTS) begin
+          row_update.mode.run.live   = live_next;
+          row_update.mode.run.unsent = 1'b0;
+        end
         if (write_job == JOB_APPEND) begin
           row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
           row_update.tail_entry.slots     = iss_head.slots;
