@@ -543,6 +543,6 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - A MODIFY to RTS of a QP in RTS meets an error move of that QP. Its state write can land after the
        move's, and the QP is then in RTS with its WQEs flushed.
      - low
-     - None in the design. A MODIFY to INIT, RTR or RTS is meant for a QP with no outstanding work, as the
-       interface specification states (section 5.2).
+     - None in the design. Software must not MODIFY a QP in RTS to INIT, RTR or RTS while any of its WQEs
+       has not completed (interface specification, section 5.2).
      - none

@@ -330,9 +330,9 @@ have passed check-in. A WRITE takes the image from QP_DATA0..15 when QP_CMD is w
 all of QP_DATA0..15 when the context arrives, so software must not write QP_DATA0..15 while a command is
 busy. A WRITE is meant for a QP that is in RESET or has no outstanding work, and is the way to bring a QP up.
 A QP sends only in RTS. As in the InfiniBand state diagram, a QP leaves ERROR only through RESET or a WRITE,
-so software must not MODIFY a QP in ERROR to INIT, RTR or RTS. An error move can start whenever a QP in RTS
-has outstanding work, so a MODIFY to INIT, RTR or RTS is meant, like a WRITE, for a QP with no outstanding
-work.
+so software must not MODIFY a QP in ERROR to INIT, RTR or RTS. Software must not MODIFY a QP in RTS to
+INIT, RTR or RTS while any of its WQEs has not completed, because an error move of the QP can start at any
+time then.
 
 A READ ends once the context has arrived. A WRITE or MODIFY ends only once the retransmit unit has applied
 the command, and the QP stays held until then. The retransmit unit applies the command at the following
