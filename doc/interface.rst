@@ -924,13 +924,12 @@ the block follows.
 - A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
   rewind has happened, later out-of-order ACKs, NAKs and responses of the QP are ignored until the expected
-  response arrives or the replay ends. The incomplete Reads are the tracked ones and, while nothing is
-  tracked, a Read that a rewind to its first PSN has left unsent. The expected response of that Read is the
-  live PSN until its request is sent again. With nothing tracked there is nothing to rewind, so a NAK past
-  the live PSN that passes the check of section 10.4 is then dropped and not counted, whether or not records
-  are being ignored. A Read that a rewind left unsent behind another message is not known to the block
-  until its request is sent again, so a NAK past its expected response before then is acted on, cut back to
-  the live PSN.
+  response arrives or the replay ends. The incomplete Reads are the tracked ones. A Read that a rewind has
+  cut back, because the rewind PSN is its first PSN or one of its responses, expects its response at the
+  live PSN until its request is sent again. The send state then already stands at that PSN, so a NAK past
+  the live PSN that passes the check of section 10.4 is dropped and not counted, whether or not records are
+  being ignored. A Read that a rewind left unsent behind another message is not tracked until its request
+  is sent again, so a NAK past its expected response before then is acted on, cut back to the live PSN.
 - A sequence error NAK at the PSN of the QP's last sequence error rewind, with no new PSN acknowledged since,
   is a copy and is dropped.
 - The retry count and the RNR retry count reload from the QP context whenever an ACK or READ_RSP record

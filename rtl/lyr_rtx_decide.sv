@@ -239,10 +239,9 @@ module lyr_rtx_decide
   assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
   assign nak_skip = plus_zero;
 
-  // With nothing tracked, a NAK past the live PSN passes the response that a
-  // Read left unsent there by the last rewind still owes. Like a NAK whose
-  // walk passes a tracked Read's response, it acknowledges nothing new and is
-  // dropped without a hold or a count.
+  // A NAK past the live PSN passes the response that a Read cut back by the
+  // last rewind owes there. The send state already stands at that PSN, so the
+  // NAK is dropped, at its check or its recovery job, and not counted.
   assign nak_stale = rec_is_nak && past_unsent;
 
   always_comb begin
@@ -353,7 +352,7 @@ module lyr_rtx_decide
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
       rsp_beyond   <= row_b.state == QPS_RTS && b_live_below_plus && b_rec.is_rsp;
-      past_unsent  <= b_clamp && row_b.empty && row_b.mode.run.unsent;
+      past_unsent  <= b_clamp && row_b.mode.run.unsent;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
@@ -565,15 +564,16 @@ module lyr_rtx_decide
   else $error("lyr_rtx_decide: record of QP %0d acknowledges past the live PSN", row_key);
 
   // records of one QP reach the walk in pick order, after the last one's finish
-  a_stale_no_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_rec && nak_stale |-> nak_skip)
-  else $error("lyr_rtx_decide: NAK of QP %0d past an unsent Read would walk", row_key);
-
   a_qp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       handoff |-> !(fin_valid && fin_key == b_rec.qpn)
           && !(state != ST_IDLE && row_key == b_rec.qpn))
   else $error("lyr_rtx_decide: record of QP %0d passed its predecessor", b_rec.qpn);
+
+  // nothing is acknowledged below a Read that a rewind has cut back
+  a_stale_no_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_rec && nak_stale |-> nak_skip)
+  else $error("lyr_rtx_decide: NAK of QP %0d past a cut-back Read would walk", row_key);
 `endif
 
 endmodule

@@ -72,7 +72,7 @@ package lyr_rtx_pkg;
   typedef struct packed {
     logic             replay;   // records may name PSNs not sent again yet
     logic             ignore;   // out-of-order records wait for the expected response
-    logic             unsent;   // a rewind left a Read unsent at the live PSN
+    logic             unsent;   // a rewind cut back a Read at the live PSN
     logic [PSN_W-1:0] horizon;
     logic [PSN_W-1:0] live;     // one past the newest PSN sent
   } replay_t;

@@ -200,15 +200,16 @@ module lyr_rtx_recover
   assign oldest_idx  = row_q.empty ? ctx_word.send.wqe_idx : head_entry.head.wqe_idx;
 
   // A kept Read entry ends before the rewind PSN, so the repeated request
-  // extends it again. A rewind to the first PSN of a Read leaves nothing
-  // tracked, and the Read still owes its response at the live PSN.
+  // extends it again. A rewind into a Read, at its first PSN or inside its
+  // responses, leaves the Read owing its response at the live PSN until the
+  // request is sent again.
   always_comb begin
     row_rewound       = row_q;
     row_rewound.nxt   = row_q.una;
     row_rewound.empty = 1'b1;
     row_rewound.count = '0;
     if (!row_q.empty) begin
-      row_rewound.mode.run.unsent = !rewind.keep && head_entry.head.op == 2'(WQE_READ);
+      row_rewound.mode.run.unsent = head_entry.head.op == 2'(WQE_READ);
     end
     if (rewind.keep) begin
       row_rewound.tail       = row_q.head;
