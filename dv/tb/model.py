@@ -629,6 +629,14 @@ class RequesterModel:
             return message.first_psn
         return None
 
+    def _unsent_read(self, qp):
+        """The block has rewound to the first PSN of a Read request that has not been sent again.
+        Nothing is tracked then, and the Read's expected response is the live PSN."""
+        if qp.rewind_psn is None:
+            return False
+        return any(message.is_read and any(first == qp.rewind_psn for first, _ in message.read_ranges)
+                   for message in qp.requests)
+
     def _acknowledge(self, qp, upto, cycle, reload):
         """Acknowledge every PSN before upto. Returns True if new PSNs were acknowledged."""
         live = self._live(qp)
@@ -670,9 +678,14 @@ class RequesterModel:
             self.counts["ack_drop_window"] += 1
             return "drop_window"
 
-        # nothing at or past the live PSN is acknowledged. The block's live PSN can be ahead of
-        # the wire, so a sequence NAK cut back here may still rewind to its own PSN.
+        # a NAK past a Read that a rewind left unsent finds nothing to rewind, and is not counted
         live = self._live(qp)
+        if is_nak and before(live, psn) and self._unsent_read(qp):
+            return "ignored"
+
+        # nothing at or past the live PSN is acknowledged. The block's live PSN can be ahead of
+        # the wire, so a sequence NAK cut back here may still rewind to its own PSN, unless an
+        # incomplete Read lies before the live PSN, whose expected response it passes anyway.
         if not before(psn, live):
             if is_read_rsp:
                 self.counts["ack_drop_window"] += 1
@@ -682,10 +695,12 @@ class RequesterModel:
                     qp.copies.append(psn)
                     self.counts["ack_drop_window"] += 1
                     return "copy"
-                self._acknowledge(qp, live, cycle, reload=False)
-                self.counts["nak_seq"] += 1
-                qp.late_rewind = (live, psn)
-                return "clamped"
+                expected = self._expected_response(qp)
+                if expected is None or not before(expected, live):
+                    self._acknowledge(qp, live, cycle, reload=False)
+                    self.counts["nak_seq"] += 1
+                    qp.late_rewind = (live, psn)
+                    return "clamped"
             if is_nak:
                 psn = live
 
