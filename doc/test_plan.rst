@@ -245,6 +245,19 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 | ``tests/test_recovery_meets::``                        | a sequence error NAK at the live PSN during a    |
 | ``test_sequence_nak_during_replay``                    | replay, with nothing tracked there               |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::test_stale_nak_reported``      | a sequence error NAK past a Read that an implied |
+|                                                        | sequence error left unsent, with retry_cnt 1,    |
+|                                                        | dropped without a count or a second rewind       |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::test_stale_nak_sweep``         | sequence, RNR and remote access error NAKs 1 to  |
+|                                                        | 200 cycles after that implied sequence error,    |
+|                                                        | before and after the Read is sent again, each    |
+|                                                        | dropped                                          |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::test_stale_nak_rounds``        | six lost Read responses with a stale sequence    |
+|                                                        | error NAK in every other round, six rewinds and  |
+|                                                        | QP context accesses within the limit             |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
 |                                                        | PSLVERR, interrupts, counters, error log, the    |
 |                                                        | first access after reset                         |
