@@ -630,11 +630,12 @@ class RequesterModel:
         return None
 
     def _unsent_read(self, qp):
-        """The block has rewound to the first PSN of a Read request that has not been sent again.
-        Nothing is tracked then, and the Read's expected response is the live PSN."""
+        """The block has rewound into a Read request, at its first PSN or inside its responses, that
+        has not been sent again. The Read's expected response is then the live PSN."""
         if qp.rewind_psn is None:
             return False
-        return any(message.is_read and any(first == qp.rewind_psn for first, _ in message.read_ranges)
+        return any(message.is_read and any(psn_diff(qp.rewind_psn, first) < count
+                                           for first, count in message.read_ranges)
                    for message in qp.requests)
 
     def _acknowledge(self, qp, upto, cycle, reload):
