@@ -21,7 +21,8 @@ retransmit unit (read stage, two-slot bound stage and early head read), each wit
 through the design, and P19 from the pipeline model with three ACK records. The cases S1 to S7 come from the unit-by-unit layout, equivalence and netlist
 sign-off and from the mutant runs, each with the run that showed it. The cases D1 to D9 come from directed
 tests at the block's ports on version 1.0, each with its failing case, and D10 and D11 from a reading of
-the mends of D2 against the retransmit unit's moves.
+the mends of D2 against the retransmit unit's moves. D12 comes from a directed test at the ports after those
+mends, and D13 from a reading of the mend of D12 against the retransmit unit.
 
 2. Findings
 ===========
@@ -546,3 +547,27 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
      - None in the design. Software must not MODIFY a QP in RTS to INIT, RTR or RTS while any of its WQEs
        has not completed (interface specification, section 5.2).
      - none
+   * - D12
+     - A QP with ``retry_cnt`` 1 sends a Read (PSN p), a Send (p + 1 to p + 3) and a Write (p + 4), and the
+       Read response and the Send packet p + 2 are lost. The ACK at p + 1 raises an implied sequence error,
+       whose rewind to p frees the Read's entry. The sequence NAK at p + 2 then walks an empty list, is cut
+       back to p and acts, so the QP moves to error. A rewind inside a Read's responses keeps the entry, but
+       such a NAK has nothing to acknowledge, skips the walk and acts the same way.
+     - high
+     - A rewind whose head entry is a Read marks the QP's row until the Read's request is sent again. A NAK
+       past the live PSN of a marked QP is dropped at its check or its recovery job, and is not counted.
+     - ``tests/test_stale_nak::test_stale_nak_reported``, ``test_stale_nak_sweep``,
+       ``test_stale_nak_rounds``; ``unit/rtx::test_stale_nak_after_implied``,
+       ``test_stale_naks_after_timeout``, ``test_stale_nak_checked_before_timeout``,
+       ``test_stale_nak_after_rewind_into_read_range``, ``test_stale_nak_checked_before_timeout_into_read_range``,
+       ``test_nak_at_live_of_unsent_read``, ``test_read_sent_again_clears_unsent``
+   * - D13
+     - A timeout rewinds a QP to a Send with a Read behind it, which frees the Read's entry, and a NAK from
+       the first transmission past the Read's expected response arrives before the Read is sent again. The
+       NAK is cut back to the live PSN and acts, and a sequence NAK spends a retry. A second Read behind a
+       first one that was sent again and answered is left the same way.
+     - medium
+     - None in the design. Keeping such a NAK out of order needs the Read's first PSN in the QP row, which
+       has no room for it, and a search of the freed entries at the rewind. The interface specification
+       states the behaviour (section 10).
+     - ``unit/rtx::test_nak_past_read_behind_send``, which checks that the NAK acts
