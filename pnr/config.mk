@@ -123,12 +123,14 @@ export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(PNR_UNIT)),20)
 # clock tree skew
 # An output is captured at the port clock's early latency and an input is
 # launched at its late latency, so a port path loses the spread of the tree.
-# The prefetch's tree spread by 95 ps and the segmenter's by 215 ps, and their
-# port paths missed setup at WC by up to 16 ps and 13 ps, so these trees are
-# built with their skew bounded. The retransmit unit keeps its free tree, whose
-# port paths missed by less than with the bound.
+# The trees of the prefetch, the segmenter and the retransmit unit spread by
+# 95, 215 and 100 ps when left free. Port paths of the first two missed setup
+# at WC, and the retransmit unit's qpc_req_ready input could not be given the
+# hold buffers it needed without missing setup, so these trees are built with
+# their skew bounded.
 CTS_SKEW_lyr_wqe_prefetch = 50
 CTS_SKEW_lyr_segmenter    = 50
+CTS_SKEW_lyr_rtx          = 50
 
 export CTS_MAX_SKEW = $(CTS_SKEW_$(PNR_UNIT))
 
