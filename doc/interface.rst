@@ -1124,7 +1124,7 @@ cycles, not counting cycles in which the segmenter's outputs or the completion p
 are derived in Protocol models of go-back-N recovery, section 3, from the walk time of a request packet of 14
 SGEs. The longest case is a hold that arrives just after the QP's own packet was granted, with the segmenter
 full of request packets whose SGEs each start on the last byte of a 512-byte block. The top level asserts
-both bounds. The longest retransmit hold seen in the top-level tests is 271 cycles, with twelve QPs
+both bounds. The longest retransmit hold seen in the top-level tests is 270 cycles, with twelve QPs
 sending such packets and one request lost.
 
 11. Ordering and contention

@@ -729,22 +729,23 @@ The register points are listed in the following table.
 | ``register.slverr``                | an APB access completes with ``pslverr``                   | register   |
 +------------------------------------+------------------------------------------------------------+------------+
 
-The tests of sections 2 to 4 hit every point but ``replay.ignore``, which needs a stale Read response to
-arrive after a replay has been sent in full. The directed test
-``tests/test_cover::test_stale_response_after_replay`` covers it.
+The tests of sections 2 to 4 hit every point. ``replay.ignore`` is hit by a stale Read response after a
+replay has been sent in full (``tests/test_cover::test_stale_response_after_replay``) and by the stale
+records of ``tests/test_records::test_swapped_responses``, ``tests/test_timeouts::test_stale_responses_one_retry``
+and ``tests/test_stale_nak``.
 
 6.3 Results
 -----------
 
 The figures of the last full run are listed in the following table. The run was ``make coverage`` on the
-final RTL, and it passed all 340 unit and top-level tests. No line, branch or cover point is excluded.
+final RTL, and it passed all 354 unit and top-level tests. No line, branch or cover point is excluded.
 
 +----------------+----------------------------+--------------+
 | Measure        | Result                     | Goal         |
 +================+============================+==============+
-| line           | 96.6% (4,273 of 4,425)     | 90%          |
+| line           | 96.6% (4,279 of 4,431)     | 90%          |
 +----------------+----------------------------+--------------+
-| branch         | 96.4% (5,179 of 5,374)     | 90%          |
+| branch         | 96.4% (5,187 of 5,381)     | 90%          |
 +----------------+----------------------------+--------------+
 | cover points   | 113 of 113 hit             | every point  |
 +----------------+----------------------------+--------------+
