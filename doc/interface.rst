@@ -927,9 +927,11 @@ the block follows.
   response arrives or the replay ends. The incomplete Reads are the tracked ones. A Read that a rewind has
   cut back, because the rewind PSN is its first PSN or one of its responses, expects its response at the
   live PSN until its request is sent again. The send state then already stands at that PSN, so a NAK past
-  the live PSN that passes the check of section 10.4 is dropped and not counted, whether or not records are
-  being ignored. A Read that a rewind left unsent behind another message is not tracked until its request
-  is sent again, so a NAK past its expected response before then is acted on, cut back to the live PSN.
+  the live PSN that passes the state, window, RNR wait and copy checks of section 10.4 is dropped and not
+  counted, whether or not records are being ignored. The drop comes at those checks, without a hold, or at
+  the NAK's recovery when the checks came before the rewind. A Read that a rewind left unsent behind another
+  message is not tracked until its request is sent again, so a NAK past its expected response before then is
+  acted on, cut back to the live PSN.
 - A sequence error NAK at the PSN of the QP's last sequence error rewind, with no new PSN acknowledged since,
   is a copy and is dropped.
 - The retry count and the RNR retry count reload from the QP context whenever an ACK or READ_RSP record
