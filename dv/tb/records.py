@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from . import layouts as L
-from .model import REQUEST_OPCODES, psn_diff
+from .model import REQUEST_OPCODES, psn_add, psn_diff
 
 BUILD_STREAM = "build"
 
@@ -241,3 +241,56 @@ def requests_between(env, start, end):
 def psn_offsets(env, qpn):
     base = env.qps[qpn].config.psn
     return [psn_diff(psn, base) for psn in request_psns(env, qpn)]
+
+
+# -----------------------------------------------------------------------------
+# Completions and idle checks of a QP whose responder the test plays
+# -----------------------------------------------------------------------------
+
+
+def statuses(env, qpn):
+    return [(cqe.wqe_idx, cqe.status, cqe.syndrome) for _, cqe in env.completion_cycles if cqe.qpn == qpn]
+
+
+def check_statuses(env, qpn, wanted):
+    """wanted holds (WQE index, status, syndrome) in completion order."""
+    seen = statuses(env, qpn)
+    if seen != wanted:
+        env.checker.fault(f"QP {qpn}: completions {seen}, expected {wanted}")
+
+
+async def wait_until(env, cycle):
+    if cycle > env.cycle():
+        await ClockCycles(env.dut.clk, cycle - env.cycle())
+
+
+async def wait_completed(env, qpn, budget=20000):
+    state = env.qps[qpn]
+    await env.wait_for(lambda: state.completed == state.posted, f"QP {qpn} completions", budget=budget)
+
+
+async def wait_wire_quiet(env, qpn, cycles=100, budget=20000):
+    """Wait until the QP has sent nothing for a while and the model owes it nothing."""
+    start = env.cycle()
+    while True:
+        model = env.model.qps[qpn]
+        last = max((cycle for cycle, _, _ in env.requests(qpn)), default=0)
+        if not env.model.pending(qpn) and model.rewind_psn is None and env.cycle() - last >= cycles:
+            return
+        if env.cycle() - start > budget:
+            env.checker.fault(f"QP {qpn} still sending after {budget} cycles")
+            raise AssertionError(env.checker.faults[-1])
+        await ClockCycles(env.dut.clk, 20)
+
+
+async def acknowledge_all(env, qpn, quiet=100):
+    """ACK of the last PSN the QP has sent, once it has gone quiet."""
+    await wait_wire_quiet(env, qpn, quiet)
+    await env.send_record(qpn, psn_add(env.model.qps[qpn].next_psn, -1))
+    await wait_completed(env, qpn)
+
+
+async def check_credits_idle(env, label):
+    free = await env.read(L.REG_CREDIT_FREE)
+    if free != L.PSN_CREDITS:
+        env.checker.fault(f"{label}: CREDIT_FREE reads {free} when idle, expected {L.PSN_CREDITS}")

@@ -9,7 +9,17 @@ from tb import layouts as L
 from tb.layouts import Record
 from tb.env import Env
 from tb.model import ack_timeout_ticks, psn_add, psn_diff
-from tb.records import check_counters, offer_together, request_psns, wait_sent
+from tb.records import (
+    acknowledge_all,
+    check_counters,
+    check_credits_idle,
+    check_statuses,
+    offer_together,
+    request_psns,
+    wait_completed,
+    wait_sent,
+    wait_until,
+)
 
 PRESCALE = 2
 TIMEOUT_CODE = 5
@@ -41,56 +51,8 @@ async def manual_qp(env, qpn, **fields):
     return config.psn
 
 
-def statuses(env, qpn):
-    return [(cqe.wqe_idx, cqe.status, cqe.syndrome) for _, cqe in env.completion_cycles if cqe.qpn == qpn]
-
-
-def check_statuses(env, qpn, wanted):
-    """wanted holds (WQE index, status, syndrome) in completion order."""
-    seen = statuses(env, qpn)
-    if seen != wanted:
-        env.checker.fault(f"QP {qpn}: completions {seen}, expected {wanted}")
-
-
 def first_sent(env, qpn, psn):
     return next(cycle for cycle, _, seen in env.requests(qpn) if seen == psn)
-
-
-async def wait_until(env, cycle):
-    if cycle > env.cycle():
-        await ClockCycles(env.dut.clk, cycle - env.cycle())
-
-
-async def wait_completed(env, qpn, budget=20000):
-    state = env.qps[qpn]
-    await env.wait_for(lambda: state.completed == state.posted, f"QP {qpn} completions", budget=budget)
-
-
-async def wait_wire_quiet(env, qpn, cycles=100, budget=20000):
-    """Wait until the QP has sent nothing for a while and the model owes it nothing."""
-    start = env.cycle()
-    while True:
-        model = env.model.qps[qpn]
-        last = max((cycle for cycle, _, _ in env.requests(qpn)), default=0)
-        if not env.model.pending(qpn) and model.rewind_psn is None and env.cycle() - last >= cycles:
-            return
-        if env.cycle() - start > budget:
-            env.checker.fault(f"QP {qpn} still sending after {budget} cycles")
-            raise AssertionError(env.checker.faults[-1])
-        await ClockCycles(env.dut.clk, 20)
-
-
-async def acknowledge_all(env, qpn, quiet=100):
-    """ACK of the last PSN the QP has sent, once it has gone quiet."""
-    await wait_wire_quiet(env, qpn, quiet)
-    await env.send_record(qpn, psn_add(env.model.qps[qpn].next_psn, -1))
-    await wait_completed(env, qpn)
-
-
-async def check_credits_idle(env, label):
-    free = await env.read(L.REG_CREDIT_FREE)
-    if free != L.PSN_CREDITS:
-        env.checker.fault(f"{label}: CREDIT_FREE reads {free} when idle, expected {L.PSN_CREDITS}")
 
 
 async def post_send_and_write(env, qpn):

@@ -3,13 +3,20 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from tb import layouts as L
 from tb.layouts import Record
 from tb.env import Env
 from tb.model import OP_READ_RSP_ONLY, psn_add, psn_diff
-from tb.records import check_counters, offer_together
+from tb.records import (
+    acknowledge_all,
+    check_counters,
+    check_credits_idle,
+    check_statuses,
+    offer_together,
+    statuses,
+    wait_until,
+)
 
 FIRST_QP = 300
 PMTU_512 = 2
@@ -45,25 +52,9 @@ async def manual_qp(env, qpn, **fields):
     return config.psn
 
 
-def statuses(env, qpn):
-    return [(cqe.wqe_idx, cqe.status, cqe.syndrome) for _, cqe in env.completion_cycles if cqe.qpn == qpn]
-
-
-def check_statuses(env, qpn, wanted):
-    """wanted holds (WQE index, status, syndrome) in completion order."""
-    seen = statuses(env, qpn)
-    if seen != wanted:
-        env.checker.fault(f"QP {qpn}: completions {seen}, expected {wanted}")
-
-
 def first_sent(env, qpn, psn, times=1):
     cycles = [cycle for cycle, _, seen in env.requests(qpn) if seen == psn]
     return cycles[times - 1] if len(cycles) >= times else None
-
-
-async def wait_until(env, cycle):
-    if cycle > env.cycle():
-        await ClockCycles(env.dut.clk, cycle - env.cycle())
 
 
 async def send_at(env, cycle, qpn, psn, syndrome=L.SYN_ACK):
@@ -71,37 +62,6 @@ async def send_at(env, cycle, qpn, psn, syndrome=L.SYN_ACK):
     record port drives a record two cycles after it is handed one."""
     await wait_until(env, cycle - 2)
     return await env.send_record(qpn, psn, syndrome)
-
-
-def all_completed(env, qpn):
-    state = env.qps[qpn]
-    return state.completed == state.posted
-
-
-async def wait_completed(env, qpn, budget=20000):
-    await env.wait_for(lambda: all_completed(env, qpn), f"QP {qpn} completions", budget=budget)
-
-
-async def acknowledge_all(env, qpn, quiet=100, budget=20000):
-    """ACK of the last PSN the QP has sent, once it has gone quiet."""
-    start = env.cycle()
-    while True:
-        model = env.model.qps[qpn]
-        last = max((cycle for cycle, _, _ in env.requests(qpn)), default=0)
-        if not env.model.pending(qpn) and model.rewind_psn is None and env.cycle() - last >= quiet:
-            break
-        if env.cycle() - start > budget:
-            env.checker.fault(f"QP {qpn} still sending after {budget} cycles")
-            raise AssertionError(env.checker.faults[-1])
-        await ClockCycles(env.dut.clk, 20)
-    await env.send_record(qpn, psn_add(env.model.qps[qpn].next_psn, -1))
-    await wait_completed(env, qpn)
-
-
-async def check_credits_idle(env, label):
-    free = await env.read(L.REG_CREDIT_FREE)
-    if free != L.PSN_CREDITS:
-        env.checker.fault(f"{label}: CREDIT_FREE reads {free} when idle, expected {L.PSN_CREDITS}")
 
 
 async def post_round(env, qpn, send_bytes=SEND_BYTES):
