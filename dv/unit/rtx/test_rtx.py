@@ -1175,6 +1175,15 @@ class Requester:
                 self.psn = psn_add(self.psn, size)
         self.wqe_idx = (self.wqe_idx + 1) % (1 << 16)
 
+    def messages(self, plan):
+        """Queue the (op, packets) WQEs of plan. Returns (op, first PSN, last PSN, slots) of each."""
+        wqes = []
+        for op, packets in plan:
+            first = self.psn
+            self.message(op, packets)
+            wqes.append((op, first, psn_add(first, packets - 1), self.bench.iss.queue[-1]["slots"]))
+        return wqes
+
     def issued(self, record):
         """The record has reached the design, so its PSNs may be answered."""
         first, last = record["first_psn"], record["last_psn"]
@@ -1762,11 +1771,7 @@ async def test_nak_rewind(dut):
 
     # Send 3, Write 4, Send 1, Read 5 in one request, across the PSN wrap
     plan = [(WQE_SEND, 3), (WQE_WRITE, 4), (WQE_SEND, 1), (WQE_READ, 5)]
-    wqes = []
-    for op, packets in plan:
-        first = qp.psn
-        qp.message(op, packets)
-        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    wqes = qp.messages(plan)
     other.message(WQE_WRITE, 3)
     await bench.run(30)
     set_live_psn(bench, 12, qp.psn)
@@ -2255,11 +2260,7 @@ async def test_ack_timer(dut):
     # a timeout goes back to the oldest unacknowledged PSN
     first = qp.psn
     plan = [(WQE_SEND, 3), (WQE_WRITE, 2)]
-    wqes = []
-    for op, packets in plan:
-        start = qp.psn
-        qp.message(op, packets)
-        wqes.append((op, start, psn_add(start, packets - 1), bench.iss.queue[-1]["slots"]))
+    wqes = qp.messages(plan)
     await bench.drain(400)
     bench.ack.queue.append({"qpn": 34, "psn": first})
     await bench.drain(400)
@@ -2616,11 +2617,7 @@ async def test_replay_rules(dut):
     qp = Requester(bench, 44, 17, 200)
     qp.configure()
     await bench.run(5)
-    wqes = []
-    for op, packets in ((WQE_SEND, 2), (WQE_WRITE, 3), (WQE_SEND, 1)):
-        first = qp.psn
-        qp.message(op, packets)
-        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    wqes = qp.messages(((WQE_SEND, 2), (WQE_WRITE, 3), (WQE_SEND, 1)))
     await bench.drain(400)
 
     # a timeout goes back to 200 and replays up to the live PSN 206

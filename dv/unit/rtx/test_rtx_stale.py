@@ -111,11 +111,7 @@ async def start_qp(bench, qpn, psn, plan=PLAN, retry_cnt=7):
     qp.retry_cnt = retry_cnt
     qp.configure()
     await bench.run(5)
-    wqes = []
-    for op, packets in plan:
-        first = qp.psn
-        qp.message(op, packets)
-        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    wqes = qp.messages(plan)
     await bench.drain(400)
     return qp, wqes
 
@@ -146,6 +142,36 @@ async def expect_dropped_at_check(bench, qpn, psn, syndrome):
     assert kinds == ["drop"], f"NAK {syndrome:#x} of QP {qpn} at PSN {psn}: outcomes {kinds}"
     after = bench.snapshot()
     assert after == before, f"NAK {syndrome:#x} of QP {qpn} at PSN {psn}: {before} became {after}"
+
+
+async def nak_behind_timeout(bench, qp, psn):
+    """An ACK timeout of the QP waits 30 cycles for its hold while a sequence NAK at psn passes its
+    check. The timeout rewinds, and the NAK's recovery job is then released with no context
+    access, no flush and no count. Returns the snapshot from before the timeout."""
+    marks = []
+    bench.on_outcome = lambda o: marks.append((o.kind, bench.requests, len(bench.flushes)))
+
+    before = bench.snapshot()
+    bench.hold_delay = (30, 30)
+    bench.fire(qp.qpn)
+    held = await bench.run(100, stop=lambda: qp.qpn in bench.held)
+    assert held, "the timeout took no hold"
+    bench.ack.queue.append({"qpn": qp.qpn, "psn": psn, "syndrome": SYN_NAK_SEQ})
+    select = bench.dut.u_pick.u_select
+    passed = await bench.run(25, stop=lambda: int(select.nak_passed.value))
+    assert passed and not bench.outcomes, "the NAK did not pass its check ahead of the timeout"
+
+    done = await bench.run(1000, stop=lambda: len(marks) == 2)
+    assert done, f"recoveries ended: {marks}"
+    bench.hold_delay = (0, 12)
+    await bench.drain(400)
+    requests, flushes = before[1], before[2]
+    assert marks == [("rewind", requests + 2, flushes + 1), ("drop", requests + 2, flushes + 1)]
+    stats = dict(before[3], timeout=before[3]["timeout"] + 1)
+    assert bench.snapshot()[3] == stats, f"counts {bench.snapshot()[3]}, expected {stats}"
+    assert bench.counters() == before[4], f"counters {before[4]} became {bench.counters()}"
+    bench.on_outcome = None
+    return before
 
 
 def send_read(bench, qp, wqes, index=0):
@@ -239,31 +265,9 @@ async def test_stale_nak_checked_before_timeout(dut):
     await bench.start()
     base = 3002
     qp, wqes = await start_qp(bench, 50, base, retry_cnt=1)
-    marks = []
-    bench.on_outcome = lambda o: marks.append((o.kind, bench.requests, len(bench.flushes)))
-
-    before = bench.snapshot()
-    bench.hold_delay = (30, 30)
-    bench.fire(qp.qpn)
-    held = await bench.run(100, stop=lambda: qp.qpn in bench.held)
-    assert held, "the timeout took no hold"
-    bench.ack.queue.append({"qpn": qp.qpn, "psn": psn_add(base, 2), "syndrome": SYN_NAK_SEQ})
-    select = dut.u_pick.u_select
-    passed = await bench.run(25, stop=lambda: int(select.nak_passed.value))
-    assert passed and not bench.outcomes, "the NAK did not pass its check ahead of the timeout"
-
-    done = await bench.run(1000, stop=lambda: len(marks) == 2)
-    assert done, f"recoveries ended: {marks}"
-    bench.hold_delay = (0, 12)
-    await bench.drain(400)
-    requests, flushes = before[1], before[2]
-    assert marks == [("rewind", requests + 2, flushes + 1), ("drop", requests + 2, flushes + 1)]
+    before = await nak_behind_timeout(bench, qp, psn_add(base, 2))
     assert len(bench.holds) == before[0] + 4
-    stats = dict(before[3], timeout=before[3]["timeout"] + 1)
-    assert bench.snapshot()[3] == stats, f"counts {bench.snapshot()[3]}, expected {stats}"
-    assert bench.counters() == before[4], f"counters {before[4]} became {bench.counters()}"
 
-    bench.on_outcome = None
     await finish(bench, qp, wqes, bench.rewinds[0][1], bench.outcomes[0].horizon, [base])
 
 
@@ -446,31 +450,9 @@ async def test_stale_nak_checked_before_timeout_into_read_range(dut):
     for psn in (base, psn_add(base, 1)):
         bench.ack.queue.append({"qpn": qp.qpn, "psn": psn, "is_rd_rsp": 1, "bth_opcode": 0x0D})
     await bench.drain(400)
-    marks = []
-    bench.on_outcome = lambda o: marks.append((o.kind, bench.requests, len(bench.flushes)))
-
-    before = bench.snapshot()
-    bench.hold_delay = (30, 30)
-    bench.fire(qp.qpn)
-    held = await bench.run(100, stop=lambda: qp.qpn in bench.held)
-    assert held, "the timeout took no hold"
-    bench.ack.queue.append({"qpn": qp.qpn, "psn": psn_add(base, 5), "syndrome": SYN_NAK_SEQ})
-    select = dut.u_pick.u_select
-    passed = await bench.run(25, stop=lambda: int(select.nak_passed.value))
-    assert passed and not bench.outcomes, "the NAK did not pass its check ahead of the timeout"
-
-    done = await bench.run(1000, stop=lambda: len(marks) == 2)
-    assert done, f"recoveries ended: {marks}"
-    bench.hold_delay = (0, 12)
-    await bench.drain(400)
+    await nak_behind_timeout(bench, qp, psn_add(base, 5))
     assert bench.outcomes[0].kept and bench.outcomes[0].psn == psn_add(base, 2)
-    requests, flushes = before[1], before[2]
-    assert marks == [("rewind", requests + 2, flushes + 1), ("drop", requests + 2, flushes + 1)]
-    stats = dict(before[3], timeout=before[3]["timeout"] + 1)
-    assert bench.snapshot()[3] == stats, f"counts {bench.snapshot()[3]}, expected {stats}"
-    assert bench.counters() == before[4], f"counters {before[4]} became {bench.counters()}"
 
-    bench.on_outcome = None
     await finish(bench, qp, wqes, bench.rewinds[0][1], bench.outcomes[0].horizon,
                  [psn_add(base, 2), psn_add(base, 3)])
     assert not bench.model.errors

@@ -46,11 +46,7 @@ async def restart(bench, plan):
     qp.configure()
     await bench.reset(3)
     await bench.run(5)
-    wqes = []
-    for op, packets in plan:
-        first = qp.psn
-        qp.message(op, packets)
-        wqes.append((op, first, psn_add(first, packets - 1), bench.iss.queue[-1]["slots"]))
+    wqes = qp.messages(plan)
     await bench.drain(400)
     set_live_psn(bench, QPN, qp.psn)
     return qp, wqes
