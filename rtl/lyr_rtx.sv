@@ -86,7 +86,7 @@ module lyr_rtx
   localparam int ENTRIES = CFG.track_entries;
   localparam int PTR_W = $clog2(ENTRIES);
   localparam int CNT_W = $clog2(ENTRIES + 1);
-  localparam int ROW_W = 256;
+  localparam int ROW_W = 512;
   localparam int CMPL_DEPTH = 4;
   localparam int CMPL_CNT_W = $clog2(CMPL_DEPTH + 1);
 
@@ -102,12 +102,15 @@ module lyr_rtx
       mode_t
   ) - $bits(
       retry_t
+  ) - $bits(
+      read_queue_t
   );
 
   // The tail entry's fixed fields sit in the row, so extending a Read writes
   // the pool without reading it first.
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
+    read_queue_t        read_queue;
     retry_t             retry;
     mode_t              mode;
     logic [CNT_W-1:0]   count;       // entries in the list

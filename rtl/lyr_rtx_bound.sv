@@ -41,6 +41,7 @@ module lyr_rtx_bound
     output logic             b_plus_in_window,
     output logic             b_live_below_plus,
     output logic             b_clamp,
+    output logic             b_past_read,
 
     // second record, waiting behind the first
     output logic             b1_valid,
@@ -109,6 +110,28 @@ module lyr_rtx_bound
   assign b_clamp              = row_b.state == QPS_RTS && b_live_below_plus && !b_rec.is_rsp;
   assign b_una_minus_one      = psn_minus(row_b.una, PSN_W'(1), 1'b0);
 
+  // A record past the oldest waiting Read's response while a rewind has left
+  // that Read unsent. The low bits are compared relative to the oldest
+  // unacknowledged PSN, and a record that shares those bits with it without
+  // naming it lies 4,096 PSNs ahead.
+  logic                  read_unsent;
+  logic [READ_POS_W-1:0] read_first;
+  logic [READ_POS_W-1:0] plus_low;
+  logic [READ_POS_W-1:0] una_low;
+  logic                  first_wrapped;
+  logic                  plus_wrapped;
+  logic                  plus_ahead;
+
+  assign read_unsent   = row_b.read_queue.count != '0 && row_b.read_queue.tracked == '0;
+  assign read_first    = row_b.read_queue.first[0];
+  assign plus_low      = b_rec.psn_plus[READ_POS_W-1:0];
+  assign una_low       = row_b.una[READ_POS_W-1:0];
+  assign first_wrapped = read_first < una_low;
+  assign plus_wrapped  = plus_low < una_low;
+  assign plus_ahead    = (first_wrapped == plus_wrapped) ? read_first < plus_low : plus_wrapped;
+  assign b_past_read   = read_unsent
+      && (plus_ahead || plus_low == una_low && b_rec.psn_plus != row_b.una);
+
   // The stage holds two records, so that an ACK record can be picked while
   // the one before it still waits here. Only ACK records use the second slot,
   // because every other record of the stage runs alone. A cancel clears the
@@ -171,6 +194,15 @@ module lyr_rtx_bound
   a_bound_free :
   assert property (@(posedge clk) disable iff (!rst_n) c_enter |-> first_free || !second_live)
   else $error("lyr_rtx_bound: bound stage full when the row stage passed a record");
+
+  // an unsent Read lies at or past the live PSN
+  logic [READ_POS_W-1:0] rel_first;
+  assign rel_first = read_first - una_low;
+
+  a_unsent_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && row_b.state == QPS_RTS && read_unsent |-> PSN_W'(rel_first) >= b_rel_live)
+  else $error("lyr_rtx_bound: QP %0d has an unsent Read before its live PSN", b_rec.qpn);
 `endif
 
 endmodule

@@ -141,6 +141,7 @@ module lyr_rtx_decide
   logic             b_plus_in_window;
   logic             b_live_below_plus;
   logic             b_clamp;
+  logic             b_past_read;
   logic             known_q;
   logic             handoff;
   logic             check_nak;
@@ -151,7 +152,8 @@ module lyr_rtx_decide
   logic             window_hit;
   logic             nak_window;
   logic             rsp_beyond;
-  logic             past_unsent;
+  logic             past_read;
+  logic             stale_drop;
   logic             clamped;
   logic [PSN_W-1:0] rel_psn_raw;
   logic [PSN_W-1:0] rel_plus_raw;
@@ -213,6 +215,7 @@ module lyr_rtx_decide
       .b_plus_in_window (b_plus_in_window),
       .b_live_below_plus(b_live_below_plus),
       .b_clamp          (b_clamp),
+      .b_past_read      (b_past_read),
       .b1_valid         (b1_valid),
       .b1_qpn           (b1_qpn)
   );
@@ -239,10 +242,12 @@ module lyr_rtx_decide
   assign rec_is_nak = rec_kind == REC_SEQ || rec_kind == REC_RNR || rec_kind == REC_FATAL;
   assign nak_skip = plus_zero;
 
-  // A NAK past the live PSN passes the response that a Read cut back by the
-  // last rewind owes there. The send state already stands at that PSN, so the
-  // NAK is dropped, at its check or its recovery job, and not counted.
-  assign nak_stale = rec_is_nak && past_unsent;
+  // A NAK past the response of a Read that a rewind left unsent passes a
+  // response that the repeated request will bring. The send state stands before
+  // that response, so the NAK acknowledges the PSNs before the live PSN and is
+  // not counted. With nothing to acknowledge it is dropped at once.
+  assign nak_stale = rec_is_nak && past_read;
+  assign stale_drop = nak_stale && nak_skip;
 
   always_comb begin
     unique case (rec_kind)
@@ -263,15 +268,15 @@ module lyr_rtx_decide
   // A NAK counts by its own kind once its walk has shown that it passes no
   // missing Read response. One that does counts as the implied sequence error.
   assign nak_settled = decide_rec && !rec_drop && !nak_stale && rec_is_nak && nak_skip
-      || finish_go && fin_job == JOB_REC && rec_is_nak && !walk_implied;
+      || finish_go && fin_job == JOB_REC && rec_is_nak && !walk_implied && !nak_stale;
 
   assign walk_skip = (job == JOB_REC) ? rec_drop || !rec_is_nak || nak_skip
       : job != JOB_ACK || check_nak || walk_drop || ack_void;
 
   // A NAK first passes through the ACK path, which reads its row and drops it
   // there when it cannot act. Only a NAK that can act asks for a hold.
-  assign nak_pass = decide_check && !rec_drop && !nak_stale;
-  assign decide_done = decide_ack && walk_skip || decide_check && (rec_drop || nak_stale);
+  assign nak_pass = decide_check && !rec_drop && !stale_drop;
+  assign decide_done = decide_ack && walk_skip || decide_check && (rec_drop || stale_drop);
   assign w_stop = state == ST_WALK && stop;
 
   // The next record enters in the cycle after a stop, unless the walk saw a
@@ -296,7 +301,7 @@ module lyr_rtx_decide
         ST_DECIDE: begin
           if (job == JOB_FIRE) state <= ST_IDLE;
           else if (job == JOB_ACK && walk_skip) state <= handoff ? ST_DECIDE : ST_IDLE;
-          else if (job == JOB_REC && (rec_drop || nak_stale)) state <= ST_RELEASE;
+          else if (job == JOB_REC && (rec_drop || stale_drop)) state <= ST_RELEASE;
           else if (job == JOB_REC && walk_skip) state <= ST_HEAD;
           else if (first_read || resume) state <= ST_WALK;
         end
@@ -306,7 +311,9 @@ module lyr_rtx_decide
         end
         ST_FINISH: begin
           if (!finish_go) state <= ST_FINISH;
-          else if (rec_is_nak && walk_implied && row_finish.mode.run.ignore) state <= ST_RELEASE;
+          else if (rec_is_nak && (walk_implied && row_finish.mode.run.ignore || nak_stale)) begin
+            state <= ST_RELEASE;
+          end
           else state <= ST_HEAD;
         end
         ST_HEAD:    state <= (rec_kind == REC_RD_ERR) ? ST_SEARCH : ST_CTX;
@@ -336,7 +343,7 @@ module lyr_rtx_decide
       window_hit   <= 1'b0;
       nak_window   <= 1'b0;
       rsp_beyond   <= 1'b0;
-      past_unsent  <= 1'b0;
+      past_read    <= 1'b0;
       clamped      <= 1'b0;
     end else if (handoff) begin
       job          <= b_rec.job;
@@ -352,7 +359,7 @@ module lyr_rtx_decide
       window_hit   <= b_walk_in_window;
       nak_window   <= b_plus_in_window;
       rsp_beyond   <= row_b.state == QPS_RTS && b_live_below_plus && b_rec.is_rsp;
-      past_unsent  <= b_clamp && row_b.mode.run.unsent;
+      past_read    <= b_past_read;
       clamped      <= b_clamp;
     end else if (finish_go && fin_job == JOB_REC && rec_is_nak && walk_implied) begin
       rec_kind <= REC_IMPLIED;
@@ -570,10 +577,15 @@ module lyr_rtx_decide
           && !(state != ST_IDLE && row_key == b_rec.qpn))
   else $error("lyr_rtx_decide: record of QP %0d passed its predecessor", b_rec.qpn);
 
-  // nothing is acknowledged below a Read that a rewind has cut back
-  a_stale_no_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_rec && nak_stale |-> nak_skip)
-  else $error("lyr_rtx_decide: NAK of QP %0d past a cut-back Read would walk", row_key);
+  // a NAK past an unsent Read is past the live PSN, and its walk finds no Read
+  a_stale_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_rec && nak_stale |-> clamped)
+  else $error("lyr_rtx_decide: NAK of QP %0d past an unsent Read is not cut back", row_key);
+
+  a_stale_no_implied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_FINISH && finish_go && nak_stale |-> !walk_implied)
+  else $error("lyr_rtx_decide: NAK of QP %0d past an unsent Read met a tracked one", row_key);
 `endif
 
 endmodule

@@ -157,6 +157,7 @@ module lyr_rtx_finish
   logic               gate_walk;
   logic               gate_after_issue;
   logic               gate_after_walk;
+  logic               read_done;
 
   assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
 
@@ -205,6 +206,13 @@ module lyr_rtx_finish
   // Row updates
   // ===========================================================================
 
+  // last request of a Read message answered by the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_done <= 1'b0;
+    else if (retire && retire_done && retire_entry.op == 2'(WQE_READ)) read_done <= 1'b1;
+    else if (finish_go) read_done <= 1'b0;
+  end
+
   lyr_rtx_rows #(
       .CFG        (CFG),
       .row_t      (row_t),
@@ -230,6 +238,7 @@ module lyr_rtx_finish
       .new_empty     (new_empty),
       .retired_cnt   (retired_cnt),
       .read_freed    (read_freed),
+      .read_done     (read_done),
       .rel_una       (rel_una),
       .walk_implied  (walk_implied),
       .is_rsp        (fin_is_rsp),
@@ -421,6 +430,31 @@ module lyr_rtx_finish
   a_cmpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid && !cmpl_ready |=> cmpl_valid)
   else $error("lyr_rtx_finish: completion withdrawn");
+
+  // Read queue
+  logic        read_append;
+  read_queue_t queue_rdata;
+
+  assign read_append = c_entry && c_job == JOB_APPEND && c_known && c_iss.wqe_op == 2'(WQE_READ);
+  assign queue_rdata = row_rdata.read_queue;
+
+  a_read_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_append && queue_rdata.tracked == queue_rdata.count
+          |-> queue_rdata.count < READ_CNT_W'(READ_SLOTS))
+  else $error("lyr_rtx_finish: QP %0d queues a Read past %0d", c_qpn, READ_SLOTS);
+
+  a_read_sent_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_append && queue_rdata.tracked < queue_rdata.count
+          |-> c_iss.first_psn[READ_POS_W-1:0]
+              == queue_rdata.first[queue_rdata.tracked[READ_CNT_W-2:0]])
+  else $error("lyr_rtx_finish: QP %0d sends a Read again out of order", c_qpn);
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_go && read_done |-> row_q.read_queue.tracked != '0)
+  else $error("lyr_rtx_finish: QP %0d retired a Read that the queue does not track", fin_key);
 `endif
 
 endmodule

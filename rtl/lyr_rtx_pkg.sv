@@ -72,10 +72,24 @@ package lyr_rtx_pkg;
   typedef struct packed {
     logic             replay;   // records may name PSNs not sent again yet
     logic             ignore;   // out-of-order records wait for the expected response
-    logic             unsent;   // a rewind cut back a Read at the live PSN
     logic [PSN_W-1:0] horizon;
     logic [PSN_W-1:0] live;     // one past the newest PSN sent
   } replay_t;
+
+  // Read messages whose last response has not arrived, oldest in slot 0. A
+  // rewind frees the entries of the Reads it leaves unsent, so their first
+  // PSNs are kept here until their responses arrive. An unsent one lies within
+  // 4,096 PSNs past the oldest unacknowledged PSN, so its low bits place it. A
+  // rewind into the oldest one's PSNs puts the rewind PSN in slot 0.
+  localparam int READ_SLOTS = 16;
+  localparam int READ_POS_W = 12;
+  localparam int READ_CNT_W = $clog2(READ_SLOTS + 1);
+
+  typedef struct packed {
+    logic [READ_SLOTS-1:0][READ_POS_W-1:0] first;
+    logic [READ_CNT_W-1:0]                 count;
+    logic [READ_CNT_W-1:0]                 tracked;  // the oldest ones, sent since the last rewind
+  } read_queue_t;
 
   typedef struct packed {
     logic [$bits(replay_t)-$bits(cause_t)-1:0] pad;

@@ -4,6 +4,7 @@
 
 module lyr_rtx_recover
   import lyr_pkg::*;
+  import lyr_rtx_pkg::*;
 #(
     parameter  lyr_cfg_t CFG         = LYR_CFG,
     parameter  type      row_t       = logic,
@@ -200,16 +201,17 @@ module lyr_rtx_recover
   assign oldest_idx  = row_q.empty ? ctx_word.send.wqe_idx : head_entry.head.wqe_idx;
 
   // A kept Read entry ends before the rewind PSN, so the repeated request
-  // extends it again. A rewind into a Read, at its first PSN or inside its
-  // responses, leaves the Read owing its response at the live PSN until the
-  // request is sent again.
+  // extends it again. Every Read at or past the rewind PSN is unsent until its
+  // request goes out again, and a Read whose entry holds the rewind PSN owes
+  // its next response there.
   always_comb begin
-    row_rewound       = row_q;
-    row_rewound.nxt   = row_q.una;
-    row_rewound.empty = 1'b1;
-    row_rewound.count = '0;
-    if (!row_q.empty) begin
-      row_rewound.mode.run.unsent = head_entry.head.op == 2'(WQE_READ);
+    row_rewound                    = row_q;
+    row_rewound.nxt                = row_q.una;
+    row_rewound.empty              = 1'b1;
+    row_rewound.count              = '0;
+    row_rewound.read_queue.tracked = '0;
+    if (!row_q.empty && head_entry.head.op == 2'(WQE_READ)) begin
+      row_rewound.read_queue.first[0] = row_q.una[READ_POS_W-1:0];
     end
     if (rewind.keep) begin
       row_rewound.tail       = row_q.head;

@@ -35,6 +35,7 @@ module lyr_rtx_rows
     input logic             new_empty,
     input logic [CNT_W-1:0] retired_cnt,
     input logic             read_freed,
+    input logic             read_done,
     input logic [PSN_W-1:0] rel_una,
     input logic             walk_implied,
     input logic             is_rsp,
@@ -81,6 +82,9 @@ module lyr_rtx_rows
   logic             rnr_out;
   logic             start_replay;
   logic             move_any;
+  read_queue_t      queue_in;
+  read_queue_t      queue_issued;
+  logic             queue_new;
 
   // ===========================================================================
   // Issue records and configuration
@@ -91,18 +95,43 @@ module lyr_rtx_rows
   assign live_cut = iss_head.kind == ISS_MESSAGE && iss_head.wqe_op != 2'(WQE_READ);
   assign live_next = live_cut ? iss_head.first_psn + 1'b1 : psn_plus;
 
-  // Read requests in the list, against the QP's limit (0 stands for 16)
+  function automatic logic [4:0] read_cap(input logic [4:0] max_rd);
+    return (max_rd == '0 || max_rd > 5'(READ_SLOTS)) ? 5'(READ_SLOTS) : max_rd;
+  endfunction
+
+  // Read requests in the list, against the QP's limit (0 and values above 16
+  // stand for 16, the depth of the Read queue)
   assign read_request = iss_head.wqe_op == 2'(WQE_READ);
   assign reads_issued = (list_was_empty ? '0 : row_rdata.reads) + 5'(read_request);
   assign reads_left = row_q.reads - 5'(read_freed);
-  assign read_limit = (row_rdata.max_rd == '0) ? 5'd16 : row_rdata.max_rd;
-  assign read_limit_q = (row_q.max_rd == '0) ? 5'd16 : row_q.max_rd;
+  assign read_limit = read_cap(row_rdata.max_rd);
+  assign read_limit_q = read_cap(row_q.max_rd);
   assign gate_issue = read_request && reads_issued < read_limit;
   // A retirement opens the gate only for a QP held at its limit. Below the
   // limit the gate can be closed by a Read request whose issue record is still
   // on its way, and opening it then would let one more request out.
   assign gate_walk = read_freed && row_q.reads >= read_limit_q && reads_left < read_limit_q;
   assign list_was_empty = !known_q || row_rdata.empty;
+
+  // Read queue, one place per Read message. A Read appended while every queued
+  // Read is tracked is a new one. Otherwise it is the oldest unsent one sent
+  // again, because a replay sends in PSN order. A Read that a rewind cut back
+  // inside its responses is sent again by extension.
+  assign queue_in = known_q ? row_rdata.read_queue : '0;
+  assign queue_new = queue_in.tracked == queue_in.count;
+
+  always_comb begin
+    queue_issued = queue_in;
+    if (read_request && write_job == JOB_APPEND) begin
+      if (queue_new) begin
+        queue_issued.first[queue_in.count[READ_CNT_W-2:0]] = iss_head.first_psn[READ_POS_W-1:0];
+        queue_issued.count = queue_in.count + 1'b1;
+      end
+      queue_issued.tracked = queue_in.tracked + 1'b1;
+    end else if (read_request && queue_in.tracked == '0 && queue_in.count != '0) begin
+      queue_issued.tracked = READ_CNT_W'(1);
+    end
+  end
 
   always_comb begin
     row_update = row_rdata;
@@ -117,10 +146,8 @@ module lyr_rtx_rows
         row_update.count = list_was_empty ? CNT_W'(1) : row_rdata.count + 1'b1;
         row_update.nxt   = psn_plus;
         row_update.reads = reads_issued;
-        if (row_rdata.state == QPS_RTS) begin
-          row_update.mode.run.live   = live_next;
-          row_update.mode.run.unsent = 1'b0;
-        end
+        row_update.read_queue = queue_issued;
+        if (row_rdata.state == QPS_RTS) row_update.mode.run.live = live_next;
         if (write_job == JOB_APPEND) begin
           row_update.tail_entry.wqe_idx   = iss_head.wqe_idx;
           row_update.tail_entry.slots     = iss_head.slots;
@@ -167,6 +194,11 @@ module lyr_rtx_rows
       row_finish.empty = new_empty;
       row_finish.count = row_q.count - retired_cnt;
       row_finish.reads = reads_left;
+    end
+    if (read_done) begin
+      row_finish.read_queue.first   = row_q.read_queue.first >> READ_POS_W;
+      row_finish.read_queue.count   = row_q.read_queue.count - 1'b1;
+      row_finish.read_queue.tracked = row_q.read_queue.tracked - 1'b1;
     end
     if (finish_job == JOB_ACK && rel_una != '0 && !walk_implied) begin
       row_finish.retry.retry_left = row_q.retry_cnt;
@@ -247,6 +279,7 @@ module lyr_rtx_rows
       row_trunc.mode  = '0;
       if (!move_reset) row_trunc.mode.fail.cause = cause_new;
       row_trunc.reads           = '0;
+      row_trunc.read_queue      = '0;
       row_trunc.retry.rnr_wait  = 1'b0;
       row_trunc.retry.nak_valid = 1'b0;
     end else if (rec_kind == REC_RNR) begin
