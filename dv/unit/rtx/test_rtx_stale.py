@@ -47,9 +47,10 @@ class UnsentReadModel(EmptyListModel):
 
     A rewind whose head message is a Read marks the QP until its next tracked record. Every other
     Read entry that a rewind frees stays incomplete, untracked, until its request is sent again
-    from its first PSN. A NAK that passes its check is out of order, so it is dropped and not
-    counted, when it lies past the live PSN of a marked QP, or past the first PSN of the oldest
-    untracked Read while no tracked Read is incomplete.
+    from its first PSN. A NAK that passes its check is out of order when it lies past the live
+    PSN of a marked QP, or past the first PSN of the oldest untracked Read while no tracked Read
+    is incomplete. Such a NAK is not counted and only acknowledges the PSNs before the live PSN.
+    With nothing to acknowledge it is dropped at its check.
     """
 
     def rewind(self, qp, live_psn, pmtu, start_replay=False, wqe_of_ctx=0):
@@ -99,14 +100,16 @@ class UnsentReadModel(EmptyListModel):
         return offset > psn_diff(untracked[0], qp.una)
 
     def nak_check(self, qpn, psn, syndrome):
-        if self.stale(self.qps.get(qpn), psn, syndrome):
-            return True
+        qp = self.qps.get(qpn)
+        if self.stale(qp, psn, syndrome):
+            return qp.una == qp.live
         return super().nak_check(qpn, psn, syndrome)
 
     def recover(self, event, context, live_psn, wqe_of_ctx, pmtu, posted):
         qpn = event["qpn"]
         qp = self.qps.get(qpn)
         if event["kind"] == "nak" and self.stale(qp, event["psn"], event["syndrome"]):
+            self.ack_before(qp, qp.live)
             return Outcome("drop", qpn)
         outcome = super().recover(event, context, live_psn, wqe_of_ctx, pmtu, posted)
         if outcome.kind in ("error", "reset"):
@@ -686,6 +689,39 @@ async def test_stale_nak_past_third_read(dut):
 
     await finish(bench, qp, wqes, (psn_add(base, 4), 4, 0, 0), horizon, reads[2:])
     assert not bench.model.errors
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_stale_nak_acknowledges_before_live(dut):
+    """The reported case on three QPs, with the Send at p and p + 1 sent again and not yet
+    acknowledged when the NAK at p + 3 arrives, one kind per QP. The NAK is past the unsent Read
+    at p + 2, so it only acknowledges the Send, which completes, with no count, no context write
+    and no flush. A second NAK past the Read then has nothing to acknowledge and is dropped at
+    its check."""
+    bench = ContextBench(dut, 109)
+    await bench.start()
+    for index, syndrome in enumerate(STALE_KINDS):
+        base = (PSN_MOD - 2, 41000, 700)[index]
+        qp, wqes = await start_qp(bench, 200 + index, base, SEND_READ_WRITE, retry_cnt=1)
+        _, outcome = await expect_rewind(bench, fire=qp.qpn)
+        horizon = outcome.horizon
+        send_again(qp, wqes, 0, 1, horizon)
+        await bench.drain(400)
+
+        before = bench.snapshot()
+        outcomes = len(bench.outcomes)
+        credits = bench.credits
+        bench.ack.queue.append({"qpn": qp.qpn, "psn": psn_add(base, 3), "syndrome": syndrome})
+        await bench.drain(2000)
+        assert [o.kind for o in bench.outcomes[outcomes:]] == ["drop"]
+        assert bench.got.get(qp.qpn, 0) == 1 and bench.credits == credits + 2
+        holds, _, flushes, stats, counters = bench.snapshot()
+        assert (holds, flushes, stats, counters) == (before[0] + 2,) + before[2:], (
+            f"NAK {syndrome:#x} of QP {qp.qpn}: {before} became {bench.snapshot()}")
+
+        await expect_dropped_at_check(bench, qp.qpn, psn_add(base, 3), SYN_NAK_SEQ)
+        await finish(bench, qp, wqes, (psn_add(base, 2), 1, 0, 0), horizon, [psn_add(base, 2)])
+    assert not bench.model.errors and not bench.err_events
 
 
 # a Send, 16 one-response Reads and a Write
