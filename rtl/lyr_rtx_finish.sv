@@ -158,6 +158,7 @@ module lyr_rtx_finish
   logic               gate_after_issue;
   logic               gate_after_walk;
   logic               read_done;
+  logic               finish_ack;
 
   assign replay_on = row_q.state == QPS_RTS && row_q.mode.run.replay;
 
@@ -167,6 +168,9 @@ module lyr_rtx_finish
   // nothing else writes a row or a link in its cycle.
   assign finish_go = fin_valid && block_count == '0 && tmr_in_ready
       && !(c_bound && c_qpn == fin_key) && !c_entry;
+
+  // A NAK past an unsent Read acknowledges like an ACK and ends there.
+  assign finish_ack = finish_go && (fin_job == JOB_ACK || fin_job == JOB_REC && nak_stale);
 
   assign implied_set = finish_go && fin_job == JOB_ACK && walk_implied
       && !row_finish.mode.run.ignore;
@@ -294,7 +298,7 @@ module lyr_rtx_finish
       .rst_n           (rst_n),
       .prescale        (prescale),
       .issue_write     (c_entry),
-      .finish_ack      (finish_go && fin_job == JOB_ACK),
+      .finish_ack      (finish_ack),
       .step_trunc      (state == ST_TRUNC),
       .walk_ack        (job == JOB_ACK),
       .rec_kind        (rec_kind),
