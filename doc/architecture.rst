@@ -210,6 +210,13 @@ Every Read request has a tracking entry of its own, so the unit counts each QP's
 and keeps the scheduler's Read gate for ``max_rd``. A request that does not end its WQE completes nothing when
 it retires.
 
+A rewind frees the entries of every Read at or past the rewind PSN, but such a Read stays incomplete until
+its last response arrives. The QP row therefore also queues the low 12 bits of the first PSN of each Read
+message whose last response has not arrived, up to 16, with the number of the oldest ones whose requests
+went out since the last rewind. A NAK past the first queued PSN while that Read is unsent has passed a
+response that the repeated request will bring (interface specification, section 10). The queue is what
+doubles the row to 512 bits.
+
 The unit is split along its record pipeline. ``lyr_rtx_pick`` chooses the next record through
 ``lyr_rtx_select``, which holds the input queues and runs the hold of the QP under recovery.
 ``lyr_rtx_lookup`` is the row stage, ``lyr_rtx_bound`` the bound stage, and ``lyr_rtx_decide`` the walk stage
@@ -418,7 +425,7 @@ The memories and their macro mapping are listed in the following table.
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | WQE staging         | Segmenter         | 64 x 256       | 1R1W  | 4 x fakeregfile_64x64           |
 +---------------------+-------------------+----------------+-------+---------------------------------+
-| Retransmit QP table | Retransmit        | 1,024 x 256    | 1R1W  | 32 x fakeregfile_128x64         |
+| Retransmit QP table | Retransmit        | 1,024 x 512    | 1R1W  | 64 x fakeregfile_128x64         |
 +---------------------+-------------------+----------------+-------+---------------------------------+
 | Tracking pool       | Retransmit        | 5,120 x 78     | 1     | 6 x fakeram7_2048x39            |
 +---------------------+-------------------+----------------+-------+---------------------------------+
@@ -466,7 +473,6 @@ The retransmit QP table and the tracking links have separate read and write port
 costs an issue record and an ACK record, each with a row read and a row write, and the link RAM sees a
 free-list read, a walk read, an append write and a splice write, all within the 3.8 cycles that a
 minimum-size packet takes at 100 Gb/s. One port cannot carry four accesses in that time. The QP table takes
-8,989 um2 in 32 register-file macros instead of 11,172 um2 in four single-port macros, and the links take
-11,236 um2 in 40 macros instead of 10,161 um2 in three, so the two together are 1,108 um2 smaller than
-before. The tracking pool keeps one port, because it sees one write per append and one read per retired
-entry.
+17,978 um2 in 64 register-file macros instead of 22,344 um2 in eight single-port macros, and the links take
+11,236 um2 in 40 macros instead of 10,161 um2 in three. The tracking pool keeps one port, because it sees
+one write per append and one read per retired entry.

@@ -522,7 +522,7 @@ listed in the following table.
 +-----------+------+-----------------+----------------------------------------------------------------+
 | 261:259   | 3    | rnr_retry       | RNR retry count, 7 is unlimited                                |
 +-----------+------+-----------------+----------------------------------------------------------------+
-| 266:262   | 5    | max_rd          | outstanding Read request limit, 1 to 16, 0 is 16               |
+| 266:262   | 5    | max_rd          | outstanding Read request limit, 1 to 16, 0 and above 16 are 16 |
 +-----------+------+-----------------+----------------------------------------------------------------+
 | 282:267   | 16   | ip_csum_part    | computed by the block (section 8.2)                            |
 +-----------+------+-----------------+----------------------------------------------------------------+
@@ -924,14 +924,14 @@ the block follows.
 - A NAK of any kind whose PSN is past the expected response of the oldest incomplete Read is an implied
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
   rewind has happened, later out-of-order ACKs, NAKs and responses of the QP are ignored until the expected
-  response arrives or the replay ends. The incomplete Reads are the tracked ones. A Read that a rewind has
-  cut back, because the rewind PSN is its first PSN or one of its responses, expects its response at the
-  live PSN until its request is sent again. The send state then already stands at that PSN, so a NAK past
-  the live PSN that passes the state, window, RNR wait and copy checks of section 10.4 is dropped and not
-  counted, whether or not records are being ignored. The drop comes at those checks, without a hold, or at
-  the NAK's recovery when the checks came before the rewind. A Read that a rewind left unsent behind another
-  message is not tracked until its request is sent again, so a NAK past its expected response before then is
-  acted on, cut back to the live PSN.
+  response arrives or the replay ends. A Read is incomplete from its first request until its last response
+  arrives, whether or not a rewind has freed its tracking entry. Until a rewind's Read is sent again, it
+  expects its next response at its first PSN, or at the rewind PSN when the rewind fell inside its
+  responses, which is at or past the live PSN where the send state stands. A NAK past that response which
+  passes the state, window, RNR wait and copy checks of section 10.4 therefore only acknowledges the PSNs
+  before the live PSN, whether or not records are being ignored, and is not counted. One with nothing to
+  acknowledge is dropped at those checks without a hold, or at its recovery when the checks came before the
+  rewind. The retransmit unit keeps the first PSNs of a QP's incomplete Reads, up to 16.
 - A sequence error NAK at the PSN of the QP's last sequence error rewind, with no new PSN acknowledged since,
   is a copy and is dropped.
 - The retry count and the RNR retry count reload from the QP context whenever an ACK or READ_RSP record
