@@ -925,10 +925,10 @@ the block follows.
   sequence error at the expected PSN, and has no other effect. Once an implied sequence error or a timeout
   rewind has happened, later out-of-order ACKs, NAKs and responses of the QP are ignored until the expected
   response arrives or the replay ends. A Read is incomplete from its first request until its last response
-  arrives, whether or not a rewind has freed its tracking entry. Until a rewind's Read is sent again, it
-  expects its next response at its first PSN, or at the rewind PSN when the rewind fell inside its
-  responses, which is at or past the live PSN where the send state stands. A NAK past that response which
-  passes the state, window, RNR wait and copy checks of section 10.4 therefore only acknowledges the PSNs
+  arrives, whether or not a rewind has freed its tracking entry. A Read that a rewind left unsent expects
+  its next response at its first PSN, or at the rewind PSN when the rewind fell inside its responses, until
+  its request is sent again. That PSN is at or past the live PSN, where the send state stands, so a NAK past
+  it which passes the state, window, RNR wait and copy checks of section 10.4 only acknowledges the PSNs
   before the live PSN, whether or not records are being ignored, and is not counted. One with nothing to
   acknowledge is dropped at those checks without a hold, or at its recovery when the checks came before the
   rewind. The retransmit unit keeps the first PSNs of a QP's incomplete Reads, up to 16.
