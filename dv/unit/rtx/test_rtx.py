@@ -595,12 +595,15 @@ class Channel:
     def drive(self):
         if self.current is None and self.queue:
             if self.rng is None or self.rng.random() >= self.gap:
-                self.current = self.queue.popleft()
+                self.current = self.next_record()
         if self.current is not None:
             self.valid.value = 1
             self.put(self.current)
         else:
             self.valid.value = 0
+
+    def next_record(self):
+        return self.queue.popleft()
 
     def put(self, record):
         self.data.value = pack(self.layout, **record)
@@ -612,6 +615,44 @@ class Channel:
 
     def busy(self):
         return self.current is not None or bool(self.queue)
+
+
+def read_request(record):
+    return record["wqe_op"] == WQE_READ and record["kind"] in (ISS_MESSAGE, ISS_READ, ISS_REPLAY)
+
+
+class IssueChannel(Channel):
+    """Issue records, where a QP waits while its Read gate is set.
+
+    The segmenter sets a QP's gate with every Read request it issues, and the QP
+    sends nothing more until the unit clears the gate. Records of other QPs pass
+    the waiting ones, while each QP keeps its own order. A hold acknowledgement
+    is not a request, so it passes the gate once no record of its QP is ahead.
+    """
+
+    def __init__(self, dut):
+        super().__init__(dut, "iss_valid", "iss", "iss_ready", ISSUE)
+        self.read_gate = True
+        self.gated = set()
+
+    def next_record(self):
+        waiting = set()
+        for index, record in enumerate(self.queue):
+            qpn = record["qpn"]
+            if qpn in waiting:
+                continue
+            if qpn not in self.gated or record["kind"] == ISS_HOLD_ACK:
+                del self.queue[index]
+                return record
+            waiting.add(qpn)
+        return None
+
+    def issued(self, record):
+        if self.read_gate and read_request(record):
+            self.gated.add(record["qpn"])
+
+    def cleared(self, qpn):
+        self.gated.discard(qpn)
 
 
 class FireChannel(Channel):
@@ -633,7 +674,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = TrackingModel()
         self.cfg = Channel(dut, "rtx_cfg_valid", "rtx_cfg", "rtx_cfg_ready", RTX_CFG)
-        self.iss = Channel(dut, "iss_valid", "iss", "iss_ready", ISSUE)
+        self.iss = IssueChannel(dut)
         self.ack = Channel(dut, "ack_valid", "ack", "ack_ready", ACK)
         self.rd_err = Channel(dut, "rd_err_valid", "rd_err", "rd_err_ready", RD_ERR)
         self.fires = FireChannel(dut)
@@ -722,6 +763,7 @@ class Bench:
         self.hold_pending = []
         self.held.clear()
         self.blocked.clear()
+        self.iss.gated.clear()
         self.timers.clear()
         self.expected = None
         self.drive()
@@ -823,6 +865,8 @@ class Bench:
         if recovery["block"]:
             qpn, block_set, read = recovery["block"]
             self.blocks.append(recovery["block"])
+            if read and not block_set:
+                self.iss.cleared(qpn)
             if not read:
                 if block_set:
                     self.blocked.add(qpn)
@@ -903,6 +947,9 @@ class Bench:
                                    for r in self.accepted["rd_err"]):
             self.rd_err.current = None
             taken["rd_err"] = None
+        # the Read gate closes after any clear seen in the same cycle
+        if taken["iss"]:
+            self.iss.issued(taken["iss"])
         for name in ("cfg", "iss", "ack", "rd_err", "fire"):
             if taken[name]:
                 self.accepted[name].append(taken[name])
@@ -2306,6 +2353,9 @@ async def test_read_limit(dut):
     only for a QP held at its limit, since the gate is open otherwise."""
     bench = Bench(dut, 61)
     await bench.start()
+    # Three requests go out against a limit of two, past the gate the scheduler keeps, so
+    # that the clears at the limit can be counted.
+    bench.iss.read_gate = False
     qp = Requester(bench, 40, 15, 100)
     qp.max_rd = 2
     qp.configure()
