@@ -312,6 +312,7 @@ class QpModel:
     timeouts: list = field(default_factory=list)     # (wire cycle, PSN)
     rnr_waits: list = field(default_factory=list)    # (accept cycle, PSN, timer code)
     read_requests: list = field(default_factory=list)  # (first PSN, last PSN) on the wire
+    reads_unanswered: list = field(default_factory=list)  # (first PSN, last PSN) sent, not all answered
     copies: list = field(default_factory=list)         # PSNs of sequence error NAK copies dropped
     most_reads: int = 0
     acked_at_modify: set = field(default_factory=set)   # WQEs that may complete SUCCESS or FLUSHED
@@ -540,6 +541,7 @@ class RequesterModel:
             first = qp.next_psn
             last = psn_add(first, responses - 1)
             faults += self._check_read_limit(qp, first, last)
+            self._note_read_sent(qp, first, last)
             qp.next_psn = psn_add(qp.next_psn, responses)
             qp.offset += length
             done = qp.offset >= head.wqe.message_length
@@ -563,6 +565,13 @@ class RequesterModel:
             return [f"QP {qp.config.qpn}: Read request at 0x{first:06x} makes {len(qp.read_requests)} outstanding, "
                     f"max_rd {limit}"]
         return []
+
+    def _note_read_sent(self, qp, first, last):
+        """A replayed request lies inside the PSNs of the one first sent, so only a new range is kept."""
+        for low, high in qp.reads_unanswered:
+            if psn_diff(first, low) <= psn_diff(high, low):
+                return
+        qp.reads_unanswered.append((first, last))
 
     def _note_request(self, qpn, head, first_psn, last_psn, is_read, done, responses):
         qp = self.qps[qpn]
@@ -630,13 +639,18 @@ class RequesterModel:
         return None
 
     def _unsent_read(self, qp):
-        """The block has rewound into a Read request, at its first PSN or inside its responses, that
-        has not been sent again. The Read's expected response is then the live PSN."""
-        if qp.rewind_psn is None:
-            return False
-        return any(message.is_read and any(psn_diff(qp.rewind_psn, first) < count
-                                           for first, count in message.read_ranges)
-                   for message in qp.requests)
+        """Expected response of the oldest incomplete Read when a rewind has left its request unsent,
+        or None. A Read counts from its first request on the wire until its last response is
+        acknowledged, tracked or not. A rewind at its first PSN or inside its responses leaves it
+        expecting the oldest unacknowledged PSN, which is then the live PSN, and a rewind to an
+        earlier message leaves it expecting its own first PSN, past the live PSN. Once its request
+        has been sent again, the expected response lies before the live PSN."""
+        qp.reads_unanswered = [entry for entry in qp.reads_unanswered if not before(entry[1], qp.una)]
+        if not qp.reads_unanswered:
+            return None
+        first = qp.reads_unanswered[0][0]
+        expected = first if before(qp.una, first) else qp.una
+        return None if before(expected, self._live(qp)) else expected
 
     def _acknowledge(self, qp, upto, cycle, reload):
         """Acknowledge every PSN before upto. Returns True if new PSNs were acknowledged."""
@@ -679,9 +693,11 @@ class RequesterModel:
             self.counts["ack_drop_window"] += 1
             return "drop_window"
 
-        # a NAK past a Read that a rewind left unsent finds nothing to rewind, and is not counted
+        # a NAK past a Read that a rewind left unsent finds the send state already before that Read's
+        # response, so it is dropped and not counted
         live = self._live(qp)
-        if is_nak and before(live, psn) and self._unsent_read(qp):
+        unsent = self._unsent_read(qp)
+        if is_nak and unsent is not None and before(unsent, psn):
             return "ignored"
 
         # nothing at or past the live PSN is acknowledged. The block's live PSN can be ahead of
@@ -700,6 +716,9 @@ class RequesterModel:
                 if expected is None or not before(expected, live):
                     self._acknowledge(qp, live, cycle, reload=False)
                     self.counts["nak_seq"] += 1
+                    self.interrupts |= INT_NAK
+                    if not self._spend_retry(qp, cycle, SYN_SEQ):
+                        return "error"
                     qp.late_rewind = (live, psn)
                     return "clamped"
             if is_nak:
@@ -938,6 +957,7 @@ class RequesterModel:
         qp.replay = False
         qp.ignoring = False
         qp.restart_low = qp.una
+        qp.reads_unanswered = []
         expected = self.expected_completions[qpn]
         expected.clear()
         for posted in qp.order:
@@ -1038,6 +1058,7 @@ class RequesterModel:
             qp.posted.clear()
             qp.head = None
             qp.requests = []
+            qp.reads_unanswered = []
             self.expected_completions[qpn].clear()
         elif state != QPS_ERROR:
             qp.state = state
