@@ -762,6 +762,8 @@ async def test_stale_naks_with_sixteen_reads(dut):
     round on the same QP answers twelve. A QP with max_rd 16 answers fifteen and drops NAKs past
     the sixteenth. Every WQE completes once the rest is sent again and answered."""
     bench = ContextBench(dut, 105)
+    # the test sends every Read request itself, within max_rd, and times the replays by hand
+    bench.iss.read_gate = False
     await bench.start()
     base = 27002
     qp, wqes = await start_qp(bench, 170, base, SIXTEEN_READS, retry_cnt=3)
