@@ -22,7 +22,8 @@ through the design, and P19 from the pipeline model with three ACK records. The 
 sign-off and from the mutant runs, each with the run that showed it. The cases D1 to D9 come from directed
 tests at the block's ports on version 1.0, each with its failing case, and D10 and D11 from a reading of
 the mends of D2 against the retransmit unit's moves. D12 comes from a directed test at the ports after those
-mends, and D13 from a reading of the mend of D12 against the retransmit unit.
+mends, and D13 from a reading of the mend of D12 against the retransmit unit, confirmed by a directed test
+at the ports.
 
 2. Findings
 ===========
@@ -554,8 +555,9 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        back to p and acts, so the QP moves to error. A rewind inside a Read's responses keeps the entry, but
        such a NAK has nothing to acknowledge, skips the walk and acts the same way.
      - high
-     - A rewind whose head entry is a Read marks the QP's row until the Read's request is sent again. A NAK
-       past the live PSN of a marked QP is dropped at its check or its recovery job, and is not counted.
+     - The fix of D13 covers this case. The rewind PSN takes the place of the Read's first PSN in the QP's
+       Read queue, so a NAK past it, which is past the live PSN, is dropped at its check or its recovery job
+       and is not counted.
      - ``tests/test_stale_nak::test_stale_nak_reported``, ``test_stale_nak_sweep``,
        ``test_stale_nak_rounds``; ``unit/rtx::test_stale_nak_after_implied``,
        ``test_stale_naks_after_timeout``, ``test_stale_nak_checked_before_timeout``,
@@ -564,10 +566,18 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
    * - D13
      - A timeout rewinds a QP to a Send with a Read behind it, which frees the Read's entry, and a NAK from
        the first transmission past the Read's expected response arrives before the Read is sent again. The
-       NAK is cut back to the live PSN and acts, and a sequence NAK spends a retry. A second Read behind a
-       first one that was sent again and answered is left the same way.
-     - medium
-     - None in the design. Keeping such a NAK out of order needs the Read's first PSN in the QP row, which
-       has no room for it, and a search of the freed entries at the rewind. The interface specification
-       states the behaviour (section 10).
-     - ``unit/rtx::test_nak_past_read_behind_send``, which checks that the NAK acts
+       NAK is cut back to the live PSN and acts, so a sequence NAK spends a retry, and with ``retry_cnt`` 1
+       moves the QP to error. A second Read behind a first one that was sent again and answered is left the
+       same way.
+     - high
+     - The QP row keeps the first PSNs of the QP's incomplete Read messages, up to 16, and how many of the
+       oldest were sent since the last rewind. A NAK past the oldest one while it is unsent acknowledges the
+       PSNs before the live PSN and is not counted, or is dropped when it has nothing to acknowledge. The
+       row grows to 512 bits.
+     - ``tests/test_stale_nak::test_stale_nak_behind_send``, ``test_stale_nak_behind_send_sweep``,
+       ``test_stale_nak_second_read``, ``test_nak_before_unsent_read_acts``;
+       ``unit/rtx::test_nak_past_read_behind_send``, ``test_stale_naks_past_read_behind_send``,
+       ``test_stale_naks_past_read_behind_send_checked_before_timeout``, ``test_stale_nak_past_second_read``,
+       ``test_stale_nak_past_second_read_checked_before_timeout``, ``test_stale_nak_past_third_read``,
+       ``test_stale_naks_with_sixteen_reads``, ``test_stale_nak_past_read_behind_kept_read``,
+       ``test_stale_nak_acknowledges_before_live``, ``test_nak_before_unsent_read_acts``

@@ -258,6 +258,23 @@ covers are listed in the following table. Tests that wait on a step not yet buil
 |                                                        | error NAK in every other round, six rewinds and  |
 |                                                        | QP context accesses within the limit             |
 +--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::test_stale_nak_behind_send``   | a timeout rewind onto a Send with a Read behind  |
+|                                                        | it, and a sequence error NAK past the Read one   |
+|                                                        | cycle after the Send restarts, with retry_cnt 1, |
+|                                                        | dropped without a count                          |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::``                             | sequence, RNR and remote access error NAKs past  |
+| ``test_stale_nak_behind_send_sweep``                   | that Read 1 to 200 cycles after the rewind,      |
+|                                                        | before the Read is sent again, each dropped      |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::test_stale_nak_second_read``   | the NAK past a second or third Read behind       |
+|                                                        | Sends, after the earlier Reads were sent again   |
+|                                                        | and answered, dropped                            |
++--------------------------------------------------------+--------------------------------------------------+
+| ``tests/test_stale_nak::``                             | sequence and remote access error NAKs past the   |
+| ``test_nak_before_unsent_read_acts``                   | live PSN but not past the unsent Read, acted on  |
+|                                                        | as cut back to the live PSN                      |
++--------------------------------------------------------+--------------------------------------------------+
 | ``tests/test_regs::*``                                 | reset values, read and write, address map and    |
 |                                                        | PSLVERR, interrupts, counters, error log, the    |
 |                                                        | first access after reset                         |
