@@ -32,6 +32,7 @@ from .model import (
     psn_diff,
 )
 from .peer import LocalResponder, RecordPort, RemotePeer
+from .waits import start as start_wait_figures
 
 # cocotbext-axi still uses calls that cocotb 2 deprecates
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -144,6 +145,7 @@ class Env:
         self._tasks = []
         self._watchdog = None
         self.clock = None
+        self.wait_figures = None
         self.cover = Sampler(self)
 
     # -------------------------------------------------------------------------
@@ -180,6 +182,7 @@ class Env:
         await ClockCycles(dut.clk, RESET_CYCLES)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 4)
+        self.wait_figures = start_wait_figures(dut)
         self.progress_cycle = self.cycle()
         self._start_processes()
         if configure:
