@@ -505,6 +505,48 @@ def summarize(outcomes):
     return failed
 
 
+# -----------------------------------------------------------------------------
+# Wait figures
+# -----------------------------------------------------------------------------
+
+# the line that the top-level environment logs at the end of each test
+WAIT_FIGURES = re.compile(r"wait figures of (.+?): ack path count max (\d+) cycles, job wait max (\d+) cycles")
+WAIT_TIES_SHOWN = 4
+
+
+def report_wait_figures(target, outcomes, since):
+    """The longest ACK path count and job wait over the simulator logs written since the run began,
+    with the tests that reached them. Returns 1 if no test logged them."""
+    figures = {}
+    for log_file in sorted(target.build_dir.rglob("sim*.log")):
+        if log_file.stat().st_mtime < since:
+            continue
+        folders = log_file.relative_to(target.build_dir).parts[:-1]
+        if not folders:
+            continue
+        suffix = "".join(f"[seed {folder[5:]}]" for folder in folders[1:] if folder.startswith("seed_"))
+        for match in WAIT_FIGURES.finditer(log_file.read_text(errors="replace")):
+            figures[f"tests/{folders[0]}::{match[1]}{suffix}"] = (int(match[2]), int(match[3]))
+
+    print()
+    if not figures:
+        print("wait figures: no test logged them")
+        return 1
+    print(f"wait figures over {len(figures)} tests:")
+    for column, label in enumerate(("ACK path count", "job wait")):
+        longest = max(values[column] for values in figures.values())
+        reached = [test_id for test_id, values in figures.items() if values[column] == longest]
+        more = f" and {len(reached) - WAIT_TIES_SHOWN} more" if len(reached) > WAIT_TIES_SHOWN else ""
+        print(f"  {label:<16} max {longest:>4} cycles  {', '.join(reached[:WAIT_TIES_SHOWN])}{more}")
+
+    # tests that build no environment, or whose simulation stopped, log no figures
+    missing = [o.test_id for o in outcomes if o.test_id.startswith("tests/") and "::<" not in o.test_id
+               and o.status != "skip" and o.test_id not in figures]
+    if missing:
+        print(f"  not measured in {len(missing)} tests: {', '.join(missing)}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the cocotb tests.")
     parser.add_argument("scope", choices=("unit", "top", "all"))
@@ -516,10 +558,15 @@ def main():
     parser.add_argument("--waves", action="store_true")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--full", action="store_true", help="run long tests at full size")
+    parser.add_argument("--wait-figures", action="store_true",
+                        help="print the longest ACK path count and job wait of the top-level tests")
     arguments = parser.parse_args()
+    started = time.time()
 
     if arguments.seed <= 0:
         parser.error("the seed must be positive")
+    if arguments.wait_figures and arguments.scope == "unit":
+        parser.error("--wait-figures needs the top-level tests")
 
     targets = []
     if arguments.scope == "unit":
@@ -554,7 +601,10 @@ def main():
         print("no test ran")
         print("0 passed, 1 failed")
         return 1
-    return 1 if summarize(outcomes) else 0
+    failed = summarize(outcomes)
+    if arguments.wait_figures:
+        failed += report_wait_figures(targets[0], outcomes, started)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
