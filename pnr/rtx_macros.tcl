@@ -3,7 +3,7 @@
 # =============================================================================
 
 # The seven 2048x39 RAMs (tracking pool and timer deadlines) stand in one row
-# along the bottom edge of the core. The 80 register files (QP table, link RAM
+# along the bottom edge of the core. The 112 register files (QP table, link RAM
 # and error index) stand above them in columns, filled bottom to top in that
 # order, so that each memory keeps its macros in neighbouring columns. Every
 # macro has its pins on its left edge, faces a channel of its own, and has its
@@ -86,8 +86,8 @@ foreach memory $memories {
     }
   }
 }
-if {[llength $rams] != 7 || [llength $files] != 80} {
-  error "expected 7 RAMs and 80 register files, found [llength $rams] and [llength $files]"
+if {[llength $rams] != 7 || [llength $files] != 112} {
+  error "expected 7 RAMs and 112 register files, found [llength $rams] and [llength $files]"
 }
 
 # RAM row
