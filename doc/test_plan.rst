@@ -27,8 +27,9 @@ Every top-level test checks the following on every frame and completion:
 Tests run with assertions on, from a random initial state, on fixed seeds. The seed also selects the
 simulator's initial state, and a test module that names ``SIM_SEEDS`` is run once on each of them.
 
-Each top-level test also logs the largest ACK path count of the top level and the longest run of cycles in
-which ``job_wait`` of the retransmit unit's pick stage is high. ``python3 dv/run.py top --wait-figures``
+Each top-level test also logs the largest ACK path count of the top level and the longest wait of a
+recovery job, RNR expiry or flush record at the retransmit unit's pick stage, counted from the cycle in
+which the job can be taken to the cycle in which it is taken. ``python3 dv/run.py top --wait-figures``
 runs the tests and then prints the largest of each over the run, with the tests that reached it.
 
 2. Directed tests

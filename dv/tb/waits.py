@@ -12,11 +12,13 @@ from .cover import current_test
 # run.py reads this line back from the simulator logs
 LINE_FORMAT = "wait figures of %s: ack path count max %d cycles, job wait max %d cycles"
 
-# Note that job_wait stays high from a recovery's hold until its release, so a run of it covers the
-# recovery's own steps as well as its wait to be taken.
+# A job waits at the pick stage from the cycle in which it can be taken until it is taken. A recovery
+# job's wait flag stays high from its QP's hold until the release, so only the cycles before its take
+# count. A flush record that follows another one waits from the take of the one before.
 RESET          = "rst_n_sync"
 ACK_PATH_COUNT = "ack_wait_cycles"
-JOB_WAIT       = "u_rtx.u_pick.u_select.job_wait"
+SELECT         = "u_rtx.u_pick.u_select."
+JOBS           = (("rec_wait", "take_rec"), ("fire_wait", "take_fire"), ("flush_wait", "take_flush"))
 
 _running = None
 
@@ -39,7 +41,7 @@ class WaitFigures:
         self.test = test
         self.reset = find(dut, RESET)
         self.count = find(dut, ACK_PATH_COUNT)
-        self.job_wait = find(dut, JOB_WAIT)
+        self.jobs = [(find(dut, SELECT + wait), find(dut, SELECT + take)) for wait, take in JOBS]
         self.clk = dut.clk
         self.count_max = 0
         self.wait_max = 0
@@ -47,17 +49,29 @@ class WaitFigures:
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
-        run = 0
+        runs = [0] * len(self.jobs)
+        taken = [False] * len(self.jobs)
         edge = FallingEdge(self.clk)
         try:
             while True:
                 await edge
                 if not self._high(self.reset):
-                    run = 0
+                    runs = [0] * len(self.jobs)
+                    taken = [False] * len(self.jobs)
                     continue
                 self.count_max = max(self.count_max, self._read(self.count))
-                run = run + 1 if self._high(self.job_wait) else 0
-                self.wait_max = max(self.wait_max, run)
+                for index, (wait, take) in enumerate(self.jobs):
+                    waiting = self._high(wait)
+                    if not waiting:
+                        taken[index] = False
+                    if waiting and not taken[index]:
+                        runs[index] += 1
+                        self.wait_max = max(self.wait_max, runs[index])
+                    if self._high(take):
+                        runs[index] = 0
+                        taken[index] = index == 0
+                    elif not waiting:
+                        runs[index] = 0
         finally:
             self.log.info(LINE_FORMAT, self.test, self.count_max, self.wait_max)
 
