@@ -1087,8 +1087,9 @@ port for longer. The count leaves out cycles in which the segmenter's outputs or
 offered by the retransmit unit, the unit waits on the QP context store or the prefetch unit, a flush record is
 offered, an RNR expiry waits for the unit, or the unit searches a QP's list for the WQE of a payload read
 error (three cycles for each entry ahead of that WQE). The top level asserts the bound, and the
-retransmit unit asserts that no more than four issue records pass a waiting job. The longest count seen in
-the top-level tests is 31 cycles, and the longest wait of a job at the pick stage is 22 cycles.
+retransmit unit asserts that no more than four issue records pass a waiting job. In the top-level tests
+(``python3 dv/run.py top --wait-figures``) the longest count is 33 cycles, and the longest wait of a job at
+the pick stage, from the cycle in which it can be taken, is 39 cycles, by a flush record behind a recovery.
 
 The longest wait is a NAK at the head of a full ACK queue, which waits for its hold and then for its
 recovery. Nothing older than the head is in the record pipeline, and every other recovery ends in a release.
@@ -1126,8 +1127,8 @@ cycles, not counting cycles in which the segmenter's outputs or the completion p
 are derived in Protocol models of go-back-N recovery, section 3, from the walk time of a request packet of 14
 SGEs. The longest case is a hold that arrives just after the QP's own packet was granted, with the segmenter
 full of request packets whose SGEs each start on the last byte of a 512-byte block. The top level asserts
-both bounds. The longest retransmit hold seen in the top-level tests is 270 cycles, with twelve QPs
-sending such packets and one request lost.
+both bounds. The longest retransmit hold seen in the top-level tests (``make test``, ``tests/test_holds``)
+is 270 cycles, with twelve QPs sending such packets and one request lost.
 
 11. Ordering and contention
 ===========================
