@@ -332,7 +332,7 @@ named as ``module::test`` under ``dv/``. A finding whose covering test does not 
        before the reset has ended.
      - ``unit/regs::test_command_waits_for_applied``; ``unit/rtx::test_cfg_applied``; ``make model``
        (pipeline model, registers hold until the move ends); ``tests/test_command_order::*`` (longest busy
-       of a MODIFY to RESET behind another QP's recovery 5,056 cycles);
+       of a MODIFY to RESET behind another QP's recovery 5,065 cycles);
        ``tests/test_contention::test_write_at_reset_end``
    * - P13
      - Under full request load from 16 QPs a build command can wait behind request packets for a time that
