@@ -11,7 +11,7 @@ module m62_side
     localparam int       CNT_W      = $clog2(CFG.track_entries + 1),
     localparam int       CMPL_DEPTH = 4,
     localparam int       CMPL_CNT_W = $clog2(CMPL_DEPTH + 1),
-    localparam int       ROW_W      = 256
+    localparam int       ROW_W      = 512
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -123,10 +123,13 @@ module m62_side
       mode_t
   ) - $bits(
       retry_t
+  ) - $bits(
+      read_queue_t
   );
 
   typedef struct packed {
     logic [SPARE_W-1:0] spare;
+    read_queue_t        read_queue;
     retry_t             retry;
     mode_t              mode;
     logic [CNT_W-1:0]   count;
