@@ -760,19 +760,19 @@ and ``tests/test_stale_nak``.
 -----------
 
 The figures of the last full run are listed in the following table. The run was ``make coverage`` on the
-final RTL, and it passed all 354 unit and top-level tests. No line, branch or cover point is excluded.
+final RTL, and it passed all 375 unit and top-level tests. No line, branch or cover point is excluded.
 
 +----------------+----------------------------+--------------+
 | Measure        | Result                     | Goal         |
 +================+============================+==============+
-| line           | 96.6% (4,279 of 4,431)     | 90%          |
+| line           | 96.6% (4,300 of 4,452)     | 90%          |
 +----------------+----------------------------+--------------+
-| branch         | 96.4% (5,187 of 5,381)     | 90%          |
+| branch         | 96.4% (5,214 of 5,408)     | 90%          |
 +----------------+----------------------------+--------------+
 | cover points   | 113 of 113 hit             | every point  |
 +----------------+----------------------------+--------------+
 
-In that run nine points were hit by one test each, so a change to that test can lose them:
+In that run eight points were hit by one test each, so a change to that test can lose them:
 ``wire.ackreq_interval``, ``wqe.sge_list_short``, ``doorbell.queue_full``, ``credit.exhausted``,
-``nak.rnr_unlimited``, ``nak.implied_by_nak``, ``cqe.retry_exceeded_nak``, ``cqe.rnr_retry_exceeded`` and
+``nak.rnr_unlimited``, ``nak.implied_by_nak``, ``cqe.rnr_retry_exceeded`` and
 ``error_log.rnr_retry_exceeded``.
