@@ -234,6 +234,14 @@ def send_again(qp, wqes, start, stop, horizon, ring=0):
     replay(qp, wqes[start:stop], (wqes[start][1], ring + start, 0, 0), horizon=horizon)
 
 
+async def answer_again(bench, qp, wqes, start, stop, horizon, responses, ring=0, cycles=400):
+    """Send WQEs start to stop - 1 again and answer the Read requests at these PSNs."""
+    send_again(qp, wqes, start, stop, horizon, ring)
+    await bench.drain(cycles)
+    respond(bench, qp, responses)
+    await bench.drain(cycles)
+
+
 async def finish(bench, qp, wqes, rewind, horizon, responses):
     """Send everything again from the rewind, answer the Read and acknowledge the rest."""
     replay(qp, wqes, rewind, horizon=horizon)
@@ -552,6 +560,9 @@ async def test_stale_naks_past_read_behind_send_checked_before_timeout(dut):
     assert not bench.model.errors
 
 
+TWO_READS = ((WQE_SEND, 2), (WQE_READ, 1), (WQE_SEND, 2), (WQE_READ, 1), (WQE_WRITE, 1))
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_stale_nak_past_second_read(dut):
     """A Send at p and p + 1, Read A at p + 2, a Send at p + 3 and p + 4, Read B at p + 5 and a
@@ -563,8 +574,7 @@ async def test_stale_nak_past_second_read(dut):
     bench = ContextBench(dut, 103)
     await bench.start()
     base = 25002
-    plan = ((WQE_SEND, 2), (WQE_READ, 1), (WQE_SEND, 2), (WQE_READ, 1), (WQE_WRITE, 1))
-    qp, wqes = await start_qp(bench, 150, base, plan, retry_cnt=3)
+    qp, wqes = await start_qp(bench, 150, base, TWO_READS, retry_cnt=3)
     read_a, read_b = psn_add(base, 2), psn_add(base, 5)
 
     # both Reads unsent
@@ -575,10 +585,7 @@ async def test_stale_nak_past_second_read(dut):
     await expect_dropped_at_check(bench, qp.qpn, psn_add(read_b, 1), SYN_RNR | 3)
 
     # A sent again and answered
-    send_again(qp, wqes, 0, 2, horizon)
-    await bench.drain(400)
-    respond(bench, qp, [read_a])
-    await bench.drain(400)
+    await answer_again(bench, qp, wqes, 0, 2, horizon, [read_a])
     assert bench.got.get(qp.qpn, 0) == 2
     for syndrome in STALE_KINDS:
         await expect_dropped_at_check(bench, qp.qpn, psn_add(read_b, 1), syndrome)
@@ -617,16 +624,12 @@ async def test_stale_nak_past_second_read_checked_before_timeout(dut):
     bench = ContextBench(dut, 108)
     await bench.start()
     base = 39002
-    plan = ((WQE_SEND, 2), (WQE_READ, 1), (WQE_SEND, 2), (WQE_READ, 1), (WQE_WRITE, 1))
-    qp, wqes = await start_qp(bench, 155, base, plan, retry_cnt=3)
+    qp, wqes = await start_qp(bench, 155, base, TWO_READS, retry_cnt=3)
     read_a, read_b = psn_add(base, 2), psn_add(base, 5)
 
     _, outcome = await expect_rewind(bench, fire=qp.qpn)
     horizon = outcome.horizon
-    send_again(qp, wqes, 0, 2, horizon)
-    await bench.drain(400)
-    respond(bench, qp, [read_a])
-    await bench.drain(400)
+    await answer_again(bench, qp, wqes, 0, 2, horizon, [read_a])
     send_again(qp, wqes, 2, 4, horizon)
     await bench.drain(400)
 
@@ -660,10 +663,7 @@ async def test_stale_nak_past_third_read(dut):
     await expect_dropped_at_check(bench, qp.qpn, psn_add(reads[0], 1), SYN_NAK_SEQ)
 
     # first Read sent again and answered
-    send_again(qp, wqes, 0, 2, horizon)
-    await bench.drain(400)
-    respond(bench, qp, reads[:1])
-    await bench.drain(400)
+    await answer_again(bench, qp, wqes, 0, 2, horizon, reads[:1])
     assert bench.got.get(qp.qpn, 0) == 2
     await expect_dropped_at_check(bench, qp.qpn, psn_add(reads[1], 1), SYN_NAK_ACCESS)
     await expect_dropped_at_check(bench, qp.qpn, psn_add(reads[2], 1), SYN_NAK_SEQ)
@@ -679,10 +679,7 @@ async def test_stale_nak_past_third_read(dut):
     await expect_dropped_at_check(bench, qp.qpn, psn_add(reads[1], 1), SYN_RNR | 3)
 
     # second Read sent again and answered
-    send_again(qp, wqes, 3, 4, horizon)
-    await bench.drain(400)
-    respond(bench, qp, reads[1:2])
-    await bench.drain(400)
+    await answer_again(bench, qp, wqes, 3, 4, horizon, reads[1:2])
     assert bench.got.get(qp.qpn, 0) == 4
     for syndrome in STALE_KINDS:
         await expect_dropped_at_check(bench, qp.qpn, psn_add(reads[2], 1), syndrome)
@@ -740,10 +737,8 @@ async def sixteen_reads_round(bench, qp, wqes, answered, ring=0):
     await expect_dropped_at_check(bench, qp.qpn, psn_add(base, 2), SYN_NAK_SEQ)
 
     got = bench.got.get(qp.qpn, 0)
-    send_again(qp, wqes, 0, answered + 1, horizon, ring)
-    await bench.drain(1000)
-    respond(bench, qp, [psn_add(base, 1 + index) for index in range(answered)])
-    await bench.drain(1000)
+    await answer_again(bench, qp, wqes, 0, answered + 1, horizon,
+                       [psn_add(base, 1 + index) for index in range(answered)], ring, 1000)
     assert bench.got.get(qp.qpn, 0) == got + answered + 1
 
     after = psn_add(base, answered + 2)
@@ -819,10 +814,7 @@ async def test_nak_before_unsent_read_acts(dut):
                                                   "syndrome": SYN_NAK_SEQ})
     assert rewind == (base, 0, 0, 0) and not outcome.implied
     assert bench.stats["nak_seq"] == stats["nak_seq"] + 1 and len(bench.holds) == holds + 2
-    send_again(qp, wqes, 0, 2, horizon)
-    await bench.drain(400)
-    respond(bench, qp, [psn_add(base, 2)])
-    await bench.drain(400)
+    await answer_again(bench, qp, wqes, 0, 2, horizon, [psn_add(base, 2)])
     assert bench.got.get(qp.qpn, 0) == 2
     rewind, outcome = await expect_rewind(bench, {"qpn": qp.qpn, "psn": psn_add(base, 4),
                                                   "syndrome": SYN_NAK_SEQ})
