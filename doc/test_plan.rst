@@ -31,6 +31,8 @@ Each top-level test also logs the largest ACK path count of the top level and th
 recovery job, RNR expiry or flush record at the retransmit unit's pick stage, counted from the cycle in
 which the job can be taken to the cycle in which it is taken. ``python3 dv/run.py top --wait-figures``
 runs the tests and then prints the largest of each over the run, with the tests that reached it.
+The test run on the synthesized netlist logs neither figure, because the netlist keeps the ports but not
+those inner signals.
 
 2. Directed tests
 =================

@@ -48,6 +48,11 @@ def full_size():
     return os.environ.get("LYR_TEST_SIZE") == "full"
 
 
+def netlist_model():
+    """The simulation model is a gate-level netlist, which keeps the ports but not the RTL's inner signals."""
+    return os.environ.get("LYR_SIM_MODEL") == "netlist"
+
+
 class Checker:
     """Collects faults so that a test reports all of them at the end."""
 
@@ -182,7 +187,10 @@ class Env:
         await ClockCycles(dut.clk, RESET_CYCLES)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 4)
-        self.wait_figures = start_wait_figures(dut)
+        if netlist_model():
+            self.log.info("wait figures: not measured, the simulation model is a netlist")
+        else:
+            self.wait_figures = start_wait_figures(dut)
         self.progress_cycle = self.cycle()
         self._start_processes()
         if configure:
