@@ -185,6 +185,7 @@ gates-test:
 	@echo "== gates: $(GATES_TEST_MODULE).$(GATES_TEST) on the synthesized netlist"
 	@start=$$(date +%s); \
 	cd $(GATES_TEST_DIR) && \
+	LYR_SIM_MODEL=netlist \
 	COCOTB_TEST_MODULES=$(GATES_TEST_MODULE) \
 	COCOTB_TEST_FILTER='^$(GATES_TEST_MODULE)\.$(GATES_TEST)$$' \
 	COCOTB_TOPLEVEL=$(TOP) \
